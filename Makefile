@@ -1,0 +1,55 @@
+# Louth-CPR make targets
+SHELL := /bin/bash
+BUILD_DIR ?= build
+JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+export TMPDIR ?= /tmp
+
+RTL_F := rtl/lth_cpr.f
+CHECKERS_F := rtl/checkers/lth_checkers.f
+BUILDS := default no_ml no_cross no_tracker
+
+params_default :=
+params_no_ml := HAS_ML=0
+params_no_cross := HAS_CROSS=0
+params_no_tracker := HAS_TRACKER=0
+
+# Elaboration runs at reduced LANES so Yosys stays within minutes; every module
+# and every generate branch that depends on the build options is still read.
+ELAB_LANES ?= 16
+
+.PHONY: all ci lint elab test synth-lane formal mutants clean \
+	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: ci
+
+ci: lint elab test mutants
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) -f $(CHECKERS_F) \
+		--top-module lth_cpr $(addprefix -G,$(params_$*))
+	slang --quiet -Weverything -f $(RTL_F) -f $(CHECKERS_F) --top lth_cpr \
+		$(addprefix -G ,$(params_$*))
+	@echo "lint-$*: clean"
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	scripts/elab.sh $(BUILD_DIR)/elab/$*.log LANES=$(ELAB_LANES) $(params_$*)
+
+test:
+	scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
+
+formal:
+	$(MAKE) -C dv/formal/unwrap formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal_unwrap
+
+synth-lane:
+	scripts/synth_lane.sh $(BUILD_DIR)/synth_lane
+
+mutants:
+	scripts/mutants.sh $(BUILD_DIR)/mutants
+
+clean:
+	rm -rf $(BUILD_DIR)
