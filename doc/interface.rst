@@ -280,6 +280,10 @@ y - (x >>> i))`` where the vectoring took ``y >= 0`` and by
 ``(x - (y >>> i), y + (x >>> i))`` otherwise. The result, rounded back to 4
 fraction bits by ``(v + 2) >>> 2``, is ``x2``.
 
+The paired CORDIC has no zero-vector rule. A window of zero-amplitude symbols
+gives ``V = 0``, for which the iterations run as written and ``P`` is the sum of
+all angle constants.
+
 In a build without the ML stage, ``x2 = x1`` and ``P = theta1 * 64``.
 
 Output
@@ -331,7 +335,7 @@ For each, with the current ``s``:
 2. If ``err = 0`` the run length returns to 0. Otherwise, if the run length is
    nonzero and ``err`` equals the run value, the run length increments; else
    the run length becomes 1 and the run value ``err``.
-3. When the run length reaches ``VOTE``, ``s = (s + err) mod 4``, the run length
+3. When the run length reaches ``VOTE`` or more, ``s = (s + err) mod 4``, the run length
    returns to 0, and the slip counter and the sticky status bit ``SLIP`` are
    set as below.
 
@@ -346,8 +350,9 @@ Statistics
 
 Per polarization, 32-bit counters that saturate at ``2**32 - 1``: ``SLIP_CNT``
 counts corrections, ``PILOT_CNT`` compared pilots, and ``PILOT_ERR_CNT``
-compared pilots with ``err != 0``. A counter that saturates sets the sticky
-status bit ``CNT_SAT``.
+compared pilots with ``err != 0``. An event that meets a counter already at
+``2**32 - 1`` sets the sticky status bit ``CNT_SAT``. ``VAR`` saturates
+without setting it.
 
 The phase-error monitor uses lane 0 of every beat of each polarization. With
 ``o = out_sym`` and ``d = out_dec``, the cross product
@@ -469,13 +474,13 @@ Field            Reset   Legal values and meaning
 ``PRELOAD``      0       Read-write; travels with the next commit as a
                          preload request and clears when that commit is
                          taken
-``CLEAR_STATS``  0       Write 1 clears every counter, ``VAR`` and the
-                         accumulators; reads 0
+``CLEAR_STATS``  0       Write 1 clears every counter, ``VAR``, the
+                         accumulator and its beat count; reads 0
 ``MOD``          0       0 16QAM, 1 32QAM, 2 64QAM, 3 128QAM
 ``JOINT``        0       Both polarizations share one estimate
 ``TRK_EN``       0       The tracker loop runs; when 0, ``W`` holds
-``N1``           17      Odd, 1 to ``NMAX1``
-``N2``           15      Odd, 1 to ``NMAX2``
+``N1``           17 (1)  Odd, 1 to ``NMAX1``
+``N2``           15 (1)  Odd, 1 to ``NMAX2``
 ``SPACING``      1024    Grid half-spacing of the input constellation, in
                          input LSBs with 4 fraction bits; 16 to 16383
 ``RSHIFT``       4       0 to 7
@@ -483,13 +488,16 @@ Field            Reset   Legal values and meaning
 ``KP``           0       0 (no proportional path), or ``max(1, log2(LANES) - 2)``
                          to 24
 ``PRELOAD``      0       Any
-``LOCK_THR``     2048    Any
+``LOCK_THR``     2048    Any, unsigned
 ``VOTE``         2       1 to 4
 ``IRQ_MASK``     0       Any
 ``VAR_LOG2``     10      0 to 20
 ``WEIGHT[i]``    0       Any
 ``PILOT_SEQ[i]`` 0       Any
 ================ ======= ===================================================
+
+(1) The reset values of ``N1`` and ``N2`` are ``min(17, NMAX1)`` and
+``min(15, NMAX2)``, so they are legal for every ``LANES``.
 
 A write of ``MODE``, ``WINDOW``, ``SLICER``, ``LOOP`` or ``VOTE`` with any illegal
 field is refused whole. The ``KI`` and ``KP`` limits keep the loop's integral
