@@ -12,6 +12,7 @@ rtl/lth_slicer_thresholds.sv
 rtl/lth_ingress.sv
 rtl/lth_freq_tracker.sv
 rtl/lth_stage1.sv
+rtl/lth_unwrap_prefix.sv
 rtl/lth_unwrap.sv
 rtl/lth_stage2.sv
 rtl/lth_slip.sv

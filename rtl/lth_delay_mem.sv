@@ -14,17 +14,19 @@ module lth_delay_mem #(
     output logic [WIDTH-1:0] out_data
 );
 
-  logic [DEPTH-1:0] valid_pipe;
+  logic [DEPTH:0] valid_pipe;
+
+  assign valid_pipe[0] = in_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_pipe <= '0;
+      valid_pipe[DEPTH:1] <= '0;
     end else begin
-      valid_pipe <= {valid_pipe[DEPTH-2:0], in_valid};
+      valid_pipe[DEPTH:1] <= valid_pipe[DEPTH-1:0];
     end
   end
 
-  assign out_valid = valid_pipe[DEPTH-1];
+  assign out_valid = valid_pipe[DEPTH];
 
   if (DEPTH == 1) begin : g_register
     always_ff @(posedge clk) begin
@@ -44,7 +46,7 @@ module lth_delay_mem #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pointer <= '0;
-      end else if (pointer == PTR_W'(ENTRIES - 1)) begin
+      end else if (pointer == PTR_W'(unsigned'(ENTRIES - 1))) begin
         pointer <= '0;
       end else begin
         pointer <= pointer + 1'b1;
