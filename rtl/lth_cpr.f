@@ -11,6 +11,7 @@ rtl/lth_slicer.sv
 rtl/lth_slicer_thresholds.sv
 rtl/lth_ingress.sv
 rtl/lth_freq_tracker.sv
+rtl/lth_stage1_term.sv
 rtl/lth_stage1.sv
 rtl/lth_unwrap_prefix.sv
 rtl/lth_unwrap.sv

@@ -10,6 +10,7 @@ mkdir -p "$build/logs"
 suites=(
   "model:dv/model"
   "window_sum:dv/unit/window_sum"
+  "stage1:dv/unit/stage1"
   "unwrap:dv/unit/unwrap"
   "tracker:dv/unit/tracker"
   "regs:dv/unit/regs"

@@ -1,0 +1,106 @@
+// Assertions of the stage-1 estimator
+module lth_stage1_checker #(
+    parameter int LANES = 128
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the fields stage 1 reads are checked
+    input lth_pkg::lth_cfg_t regs_all_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic ingress_stage1_valid_s1,
+    input logic ingress_stage1_mark_s1,
+    input logic tracker_stage1_valid_s2,
+    input logic stage1_unwrap_valid_s23,
+    input logic signed [lth_pkg::POLS-1:0][LANES-1:0][lth_pkg::THETA1_W-1:0] stage1_unwrap_theta1_s23,
+    input logic [lth_pkg::POLS-1:0] window_re_valid,
+    input logic [lth_pkg::POLS-1:0] window_im_valid,
+    input logic joint_valid_s15
+);
+
+  import lth_pkg::*;
+
+  localparam int T_TERM = 11;
+  localparam int T_WINDOW = 15;
+
+  logic seen;
+  logic valid_s2;
+  logic [T_S1_OUT:T_IN+1] release_history;
+  logic [T_TERM:T_IN+1] front_valid;
+  logic [T_TERM:T_IN+1] front_mark;
+  logic marked_inside;
+
+  // Beats and marks counted from the stage input
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen            <= 1'b0;
+      valid_s2        <= 1'b0;
+      release_history <= '0;
+      front_valid     <= '0;
+      front_mark      <= '0;
+    end else begin
+      if (ingress_stage1_valid_s1) begin
+        seen <= 1'b1;
+      end
+      valid_s2 <= ingress_stage1_valid_s1;
+      release_history <= {release_history[T_S1_OUT-1:T_IN+1], ingress_stage1_valid_s1 & seen};
+      front_valid <= {front_valid[T_TERM-1:T_IN+1], ingress_stage1_valid_s1};
+      front_mark <= {front_mark[T_TERM-1:T_IN+1], ingress_stage1_valid_s1 & ingress_stage1_mark_s1};
+    end
+  end
+
+  // The configuration fields are read while the marked beat crosses cycles 2 to 11
+  assign marked_inside = |(front_valid & front_mark);
+
+  /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
+  a_nco_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) tracker_stage1_valid_s2 == valid_s2);
+
+  a_theta1_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage1_unwrap_valid_s23 == release_history[T_S1_OUT]);
+
+  a_window_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_re_valid == {POLS{release_history[T_WINDOW]}} &&
+      window_im_valid == {POLS{release_history[T_WINDOW]}});
+
+  a_joint_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) joint_valid_s15 == release_history[T_WINDOW]);
+
+  a_cfg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) marked_inside |-> $stable(
+      regs_all_cfg.n1
+  ) && $stable(
+      regs_all_cfg.joint
+  ) && $stable(
+      regs_all_cfg.rshift
+  ) && $stable(
+      regs_all_cfg.weights
+  ));
+
+  a_theta1_known :
+  assert property (@(posedge clk) disable iff (!rst_n) stage1_unwrap_valid_s23 |-> !$isunknown(
+      stage1_unwrap_theta1_s23
+  ));
+
+  a_valid_known :
+  assert property (@(posedge clk) !$isunknown(stage1_unwrap_valid_s23));
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind lth_stage1 lth_stage1_checker #(
+    .LANES(LANES)
+) u_stage1_checker (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .regs_all_cfg            (regs_all_cfg),
+    .ingress_stage1_valid_s1 (ingress_stage1_valid_s1),
+    .ingress_stage1_mark_s1  (ingress_stage1_mark_s1),
+    .tracker_stage1_valid_s2 (tracker_stage1_valid_s2),
+    .stage1_unwrap_valid_s23 (stage1_unwrap_valid_s23),
+    .stage1_unwrap_theta1_s23(stage1_unwrap_theta1_s23),
+    .window_re_valid         (window_re_valid),
+    .window_im_valid         (window_im_valid),
+    .joint_valid_s15         (joint_valid_q[T_WINDOW])
+);

@@ -1,0 +1,74 @@
+// Assertions of the sliding-window sum, bound into every instance
+module lth_window_sum_checker #(
+    parameter int LANES  = 128,
+    parameter int TERM_W = 18,
+    parameter int SUM_W  = 26,
+    parameter int HALF_W = 7
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 in_valid,
+    input logic signed [ LANES-1:0][TERM_W-1:0] in_term,
+    input logic        [HALF_W-1:0]             in_half,
+    input logic                                 out_valid,
+    input logic signed [ LANES-1:0][ SUM_W-1:0] out_sum
+);
+
+  localparam int LATENCY = 4;
+  localparam logic [HALF_W-1:0] LAST_HALF = HALF_W'(LANES - 1);
+
+  logic seen;
+  logic [LATENCY-1:0] release_history;
+
+  // Releases expected from the beats seen since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen            <= 1'b0;
+      release_history <= '0;
+    end else begin
+      if (in_valid) begin
+        seen <= 1'b1;
+      end
+      release_history <= {release_history[LATENCY-2:0], in_valid & seen};
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
+  a_release_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == release_history[LATENCY-1]);
+
+  // Only a half width that can exceed the beat needs the range check
+  if ((1 << HALF_W) > LANES) begin : g_half_range
+    a_half_range :
+    assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_half <= LAST_HALF);
+  end
+
+  a_term_known :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown(
+      {in_term, in_half}
+  ));
+
+  a_sum_known :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(out_sum));
+
+  a_valid_known :
+  assert property (@(posedge clk) !$isunknown(out_valid));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind lth_window_sum lth_window_sum_checker #(
+    .LANES (LANES),
+    .TERM_W(TERM_W),
+    .SUM_W (SUM_W),
+    .HALF_W(HALF_W)
+) u_window_sum_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_term  (in_term),
+    .in_half  (in_half),
+    .out_valid(out_valid),
+    .out_sum  (out_sum)
+);
