@@ -367,7 +367,8 @@ Build options
 
 Without ``HAS_ML``, stage 2 is reduced as stated above, ``N2`` has no effect
 and reads 0. Without ``HAS_CROSS``, ``MOD`` values 1 and 3 are refused. Without
-``HAS_TRACKER``, ``base`` and ``W`` are 0, ``MODE.TRK_EN`` reads 0, and the
+``HAS_TRACKER``, ``base`` and ``W`` are 0, ``MODE.TRK_EN`` reads 0 and a write
+of 1 to it is refused, and the
 registers ``LOOP``, ``PRELOAD``, ``LOCK_THR`` and ``FREQ`` are unmapped.
 ``CTRL.PRELOAD`` reads 0 and ignores writes. Every build has ``LATENCY = 54``.
 
@@ -423,8 +424,8 @@ Registers
 APB4 with no wait states. Only full-word accesses exist: an access with
 ``paddr[1:0] != 0``, a write with ``pstrb != 4'b1111``, a write to a read-only
 register, a write of an illegal value, and any access to an unmapped address
-complete with ``pslverr = 1``. Such a write changes nothing, and an unmapped
-read returns 0. Reserved bits read 0 and ignore writes. A write takes effect at
+complete with ``pslverr = 1``. Such a write changes nothing, and such a read
+returns 0. Reserved bits read 0 and ignore writes. A write takes effect at
 the end of its access cycle, and a read returns the value at the start of it.
 
 ======= =============== ====== ===============================================

@@ -18,5 +18,6 @@ rtl/lth_unwrap.sv
 rtl/lth_stage2.sv
 rtl/lth_slip_scan.sv
 rtl/lth_slip.sv
+rtl/lth_regs_stats.sv
 rtl/lth_regs.sv
 rtl/lth_cpr.sv

@@ -4,3 +4,4 @@ rtl/checkers/lth_window_sum_checker.sv
 rtl/checkers/lth_stage1_checker.sv
 rtl/checkers/lth_slip_scan_checker.sv
 rtl/checkers/lth_slip_checker.sv
+rtl/checkers/lth_regs_checker.sv
