@@ -15,6 +15,7 @@ rtl/lth_stage1_term.sv
 rtl/lth_stage1.sv
 rtl/lth_unwrap_prefix.sv
 rtl/lth_unwrap.sv
+rtl/lth_stage2_cfg.sv
 rtl/lth_stage2.sv
 rtl/lth_slip_scan.sv
 rtl/lth_slip.sv

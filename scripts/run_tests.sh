@@ -14,6 +14,7 @@ suites=(
   "unwrap:dv/unit/unwrap"
   "tracker:dv/unit/tracker"
   "regs:dv/unit/regs"
+  "stage2:dv/unit/stage2"
   "slip:dv/unit/slip"
   "unwrap_formal:dv/formal/unwrap"
   "top:dv/tb"
