@@ -26,7 +26,7 @@ ci: lint elab test mutants
 
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) -f $(CHECKERS_F) \
 		--top-module lth_cpr $(addprefix -G,$(params_$*))
 	slang --quiet -Weverything -f $(RTL_F) -f $(CHECKERS_F) --top lth_cpr \
@@ -35,7 +35,7 @@ lint-%:
 
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	scripts/elab.sh $(BUILD_DIR)/elab/$*.log LANES=$(ELAB_LANES) $(params_$*)
 

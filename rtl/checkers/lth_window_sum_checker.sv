@@ -1,20 +1,25 @@
 // Assertions of the sliding-window sum, bound into every instance
 module lth_window_sum_checker #(
-    parameter int LANES  = 128,
-    parameter int TERM_W = 18,
-    parameter int SUM_W  = 26,
-    parameter int HALF_W = 7
+    parameter int LANES   = 128,
+    parameter int TERM_W  = 18,
+    parameter int SUM_W   = 26,
+    parameter int HALF_W  = 7,
+    parameter int GROUPS  = 1,
+    parameter int LATENCY = 4
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 in_valid,
-    input logic signed [ LANES-1:0][TERM_W-1:0] in_term,
-    input logic        [HALF_W-1:0]             in_half,
-    input logic                                 out_valid,
-    input logic signed [ LANES-1:0][ SUM_W-1:0] out_sum
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  in_valid,
+    input logic signed [ LANES-1:0][ TERM_W-1:0] in_term,
+    input logic        [HALF_W-1:0]              in_half,
+    input logic                                  out_valid,
+    input logic signed [ LANES-1:0][  SUM_W-1:0] out_sum,
+    /* verilator lint_off UNUSEDSIGNAL */  // a single lane group has no copies to compare
+    input logic        [GROUPS-1:0][  SUM_W-1:0] base_copies,
+    input logic        [GROUPS-1:0][LATENCY-2:0] valid_copies
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int LATENCY = 4;
   localparam logic [HALF_W-1:0] LAST_HALF = HALF_W'(LANES - 1);
 
   logic seen;
@@ -54,21 +59,34 @@ module lth_window_sum_checker #(
   a_valid_known :
   assert property (@(posedge clk) !$isunknown(out_valid));
 
+  // Register copies of each lane group agree
+  for (genvar g = 1; g < GROUPS; g++) begin : g_copies
+    a_base_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) base_copies[g] == base_copies[0]);
+
+    a_valid_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) valid_copies[g] == valid_copies[0]);
+  end
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
 bind lth_window_sum lth_window_sum_checker #(
-    .LANES (LANES),
-    .TERM_W(TERM_W),
-    .SUM_W (SUM_W),
-    .HALF_W(HALF_W)
+    .LANES  (LANES),
+    .TERM_W (TERM_W),
+    .SUM_W  (SUM_W),
+    .HALF_W (HALF_W),
+    .GROUPS (GROUPS),
+    .LATENCY(LATENCY)
 ) u_window_sum_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_term  (in_term),
-    .in_half  (in_half),
-    .out_valid(out_valid),
-    .out_sum  (out_sum)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .in_term     (in_term),
+    .in_half     (in_half),
+    .out_valid   (out_valid),
+    .out_sum     (out_sum),
+    .base_copies (base_q),
+    .valid_copies(valid_q)
 );
