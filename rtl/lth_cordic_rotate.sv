@@ -68,12 +68,12 @@ module lth_cordic_rotate #(
   // Counter-clockwise step when the residual z is at least 0. A negated
   // residual -z must be at most 0 instead, except that a start at exactly the
   // half turn wraps to z = -2**23 and so turns clockwise.
-  function automatic logic turn_left(input logic [ANGLE_W-1:0] residual, input logic start);
+  function automatic logic turn_left(input logic [ANGLE_W-1:0] residual, input logic first);
     if (!ANGLE_NEGATED) begin
       return !residual[ANGLE_W-1];
     end
     if (residual[ANGLE_W-1]) begin
-      return !(start && residual == HALF_TURN);
+      return !(first && residual == HALF_TURN);
     end
     return residual == '0;
   endfunction

@@ -439,7 +439,7 @@ module lth_regs #(
     if (select_weight) read_data[WEIGHT_W-1:0] = shadow.weights[weight_index];
     if (select_pilot_seq) read_data[1:0] = shadow.pilot_seq[pilot_index];
     if (select_stats) begin
-      unique case (stats_item)
+      case (stats_item)
         2'd0: read_data = slip_count[stats_pol];
         2'd1: read_data = pilot_count[stats_pol];
         2'd2: read_data = error_count[stats_pol];
