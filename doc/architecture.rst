@@ -145,6 +145,9 @@ schedule point. ``regs_all_cfg`` is the active configuration (``lth_cfg_t``).
 It only changes in the cycle after a marked beat is accepted, and stays stable
 until that beat has left the block. Each unit copies the fields it needs when
 a valid beat with its mark bit set passes the point where the unit uses them.
+The tracker reads its fields straight from ``regs_all_cfg`` at cycle 1, which
+gives the same result because the active copy changes only at the end of the
+commit cycle, just before the marked beat reaches cycle 1.
 
 ====================================== ========================= ======== ==================
 Signal                                 Type                      Point    From, to

@@ -479,7 +479,7 @@ Field            Reset   Legal values and meaning
                          accumulator and its beat count; reads 0
 ``MOD``          0       0 16QAM, 1 32QAM, 2 64QAM, 3 128QAM
 ``JOINT``        0       Both polarizations share one estimate
-``TRK_EN``       0       The tracker loop runs; when 0, ``W`` holds
+``TRK_EN``       0       The tracker loop runs; when 0, the integrator holds
 ``N1``           17 (1)  Odd, 1 to ``NMAX1``
 ``N2``           15 (1)  Odd, 1 to ``NMAX2``
 ``SPACING``      1024    Grid half-spacing of the input constellation, in

@@ -6,3 +6,4 @@ rtl/checkers/lth_slip_scan_checker.sv
 rtl/checkers/lth_slip_checker.sv
 rtl/checkers/lth_regs_checker.sv
 rtl/checkers/lth_stage2_checker.sv
+rtl/checkers/lth_freq_tracker_checker.sv
