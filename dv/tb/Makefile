@@ -1,0 +1,95 @@
+# Top-level testbench: Verilator builds per variant and the test list
+
+REPO_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+TB_DIR := $(REPO_DIR)/dv/tb
+MODEL_DIR := $(REPO_DIR)/dv/model
+CASES ?= $(REPO_DIR)/dv/tests/cases/top_tests.txt
+WIDE_CASES := $(REPO_DIR)/dv/tests/cases/top_tests_l128.txt
+
+VERILATOR ?= verilator
+OPT ?= -O0
+JOBS ?= 2
+VARIANT ?= l16
+BUILD_ROOT ?= $(REPO_DIR)/build/tb
+BUILD_DIR ?= $(BUILD_ROOT)/$(VARIANT)
+DUT_F ?= $(REPO_DIR)/rtl/lth_cpr.f
+CHECKERS_F ?= $(REPO_DIR)/rtl/checkers/lth_checkers.f
+CHECKERS ?= $(addprefix $(REPO_DIR)/,$(shell cat $(CHECKERS_F) 2>/dev/null | grep -v '^\s*$$'))
+EXTRA_SOURCES ?=
+TEST ?= regs
+SEED ?= 1
+
+# Variants: LANES HAS_ML HAS_CROSS HAS_TRACKER
+params_l16 := 16 1 1 1
+params_l16_noml := 16 0 1 1
+params_l16_nocross := 16 1 0 1
+params_l16_notrk := 16 1 1 0
+params_l4 := 4 1 1 1
+params_l4_noml := 4 0 1 1
+params_l4_nocross := 4 1 0 1
+params_l4_notrk := 4 1 1 0
+params_l128 := 128 1 1 1
+PARAMS := $(params_$(VARIANT))
+ifeq ($(PARAMS),)
+$(error unknown VARIANT $(VARIANT))
+endif
+
+GFLAGS := -GLANES=$(word 1,$(PARAMS)) -GHAS_ML=$(word 2,$(PARAMS)) \
+	-GHAS_CROSS=$(word 3,$(PARAMS)) -GHAS_TRACKER=$(word 4,$(PARAMS))
+
+VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-DECLFILENAME \
+	--top-module lth_tb_top --timescale 1ns/1ps -j $(JOBS) -MAKEFLAGS "OPT_FAST=$(OPT) OPT_SLOW=-O0" \
+	-CFLAGS "-std=c++17 -O1 -I$(MODEL_DIR)" -I$(TB_DIR) -y $(REPO_DIR)/rtl
+
+SIM := $(BUILD_DIR)/Vlth_tb_top
+RTL_SOURCES := $(addprefix $(REPO_DIR)/,$(shell cat $(DUT_F) 2>/dev/null | grep -v '^\s*$$'))
+TB_SOURCES := $(MODEL_DIR)/lth_model_dpi_pkg.sv $(TB_DIR)/lth_tb_pkg.sv $(TB_DIR)/lth_tb_top.sv \
+	$(TB_DIR)/lth_tests.sv
+MODEL_SOURCES := $(MODEL_DIR)/lth_model.cpp $(MODEL_DIR)/lth_model_dpi.cpp
+
+.PHONY: build run test test-wide clean
+
+build: $(SIM)
+
+$(SIM): $(RTL_SOURCES) $(CHECKERS) $(TB_SOURCES) $(MODEL_SOURCES) $(MODEL_DIR)/lth_model.h $(EXTRA_SOURCES)
+	@mkdir -p $(BUILD_DIR)
+	cd $(REPO_DIR) && $(VERILATOR) $(VFLAGS) $(GFLAGS) --Mdir $(BUILD_DIR) \
+		-f $(DUT_F) $(CHECKERS) $(MODEL_DIR)/lth_model_dpi_pkg.sv \
+		$(TB_DIR)/lth_tb_pkg.sv $(TB_DIR)/lth_tb_top.sv \
+		$(MODEL_SOURCES) $(EXTRA_SOURCES) > $(BUILD_DIR)/build.log 2>&1 \
+		|| { tail -40 $(BUILD_DIR)/build.log; exit 1; }
+
+run: $(SIM)
+	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS)
+
+# One line per test in the case list: variant, test, seed
+test:
+	@mkdir -p $(BUILD_ROOT)/logs
+	@variants=$$(grep -v '^\s*#' $(CASES) | awk 'NF {print $$1}' | sort -u); \
+	failed_builds=""; \
+	for v in $$variants; do \
+		$(MAKE) --no-print-directory -s build VARIANT=$$v JOBS=$(JOBS) || failed_builds="$$failed_builds $$v"; \
+	done; \
+	grep -v '^\s*#' $(CASES) | awk 'NF' | while read v t s; do \
+		log=$(BUILD_ROOT)/logs/$$v.$$t.$$s.log; \
+		case " $$failed_builds " in *" $$v "*) echo "TEST $$t seed $$s: FAIL (build $$v)" > $$log; \
+			echo "$$v $$t $$s FAIL build"; continue;; esac; \
+		if timeout 600 $(BUILD_ROOT)/$$v/Vlth_tb_top +verilator+rand+reset+2 +verilator+seed+$$s \
+			+TEST=$$t +SEED=$$s > $$log 2>&1 && grep -q "^TEST $$t seed $$s: PASS" $$log; then \
+			echo "$$v $$t $$s PASS"; \
+		else \
+			echo "$$v $$t $$s FAIL"; grep -m1 "^FAIL\|Error\|error" $$log | sed 's/^/  /'; \
+		fi; \
+	done | tee $(BUILD_ROOT)/logs/summary.txt; \
+	passed=$$(grep -c "^[^ ].* PASS$$" $(BUILD_ROOT)/logs/summary.txt); \
+	failed=$$(grep -c "^[^ ].* FAIL" $(BUILD_ROOT)/logs/summary.txt); \
+	echo "top: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# The LANES = 128 build takes far longer to compile than the whole main list
+test-wide:
+	$(MAKE) --no-print-directory test CASES=$(WIDE_CASES)
+
+clean:
+	rm -rf $(BUILD_ROOT)

@@ -1,0 +1,943 @@
+// Top-level tests, included in lth_tb_top
+
+class lth_tests;
+
+  lth_rng rng;
+  lth_rng apb_rng;
+  lth_transmitter tx;
+  lth_laser laser;
+  lth_awgn awgn;
+  lth_quantizer quant;
+  real link_snr_db;
+  bit noise_on;
+
+  // APB tasks
+  function automatic int apb_post(bit write, logic [11:0] addr, logic [31:0] data,
+                                  logic [3:0] strb = 4'hF);
+    apb_req_t r;
+    r.id = ++apb_next_id;
+    r.write = write;
+    r.addr = addr;
+    r.data = data;
+    r.strb = strb;
+    apb_q.push_back(r);
+    return r.id;
+  endfunction
+
+  task automatic apb_wait(int id, output logic [31:0] rdata, output bit err);
+    while (apb_done_id < id) @(posedge clk);
+    rdata = apb_rdata[id];
+    err = apb_err[id];
+    apb_rdata.delete(id);
+    apb_err.delete(id);
+  endtask
+
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    bit err;
+    apb_wait(apb_post(1, addr, data, strb), rdata, err);
+  endtask
+
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data);
+    bit err;
+    apb_wait(apb_post(0, addr, 0), data, err);
+  endtask
+
+  // Stimulus helpers
+  task automatic reset_dut(int cycles, bit junk = 1'b1);
+    junk_in_reset = junk;
+    reset_left = cycles;
+    gap_left = 0;
+    @(negedge clk);
+    while (reset_left > 0) @(negedge clk);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_accepted(int count);
+    while (accepted < count) @(posedge clk);
+  endtask
+
+  // Waits until every input beat went in and every beat that can leave has left
+  task automatic drain();
+    while (stim_q.size() > 0 || expect_q.size() > 0 || gap_left > 0) @(posedge clk);
+    wait_cycles(4);
+  endtask
+
+  // Failure reports from the test layer
+  function automatic void fail(string field, int beat, int pol, int lane, longint expected,
+                               longint got);
+    report_fail(field, beat, pol, lane, expected, got);
+  endfunction
+
+  function automatic void register_fail(string field, int pol, longint expected, longint got);
+    report_register_fail(field, accepted, pol, expected, got);
+  endfunction
+
+  function automatic void fail_text(string what);
+    report_fail_text(what);
+  endfunction
+
+  function automatic int min_int(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int nominal_spacing(int modulation);
+    case (modulation)
+      0: return 1600;
+      1: return 1120;
+      2: return 960;
+      default: return 640;
+    endcase
+  endfunction
+
+  function automatic real nominal_snr(int modulation);
+    case (modulation)
+      0: return 17.0;
+      1: return 20.0;
+      2: return 23.0;
+      default: return 26.0;
+    endcase
+  endfunction
+
+  function automatic cfg_t cfg_link(int modulation, real snr_db);
+    cfg_t c;
+    int weights[32];
+    c = cfg_reset();
+    c.modulation = modulation;
+    c.spacing = nominal_spacing(modulation);
+    c.rshift = 5;
+    c.n1 = min_int(63, NMAX1);
+    c.n2 = min_int(15, NMAX2);
+    c.ki = KI_MIN + 1;
+    c.kp = KP_MIN + 2;
+    lth_model_weights(modulation, snr_db, c.spacing, c.rshift, weights);
+    for (int i = 0; i < 32; i++) begin
+      c.weight[i] = weights[i];
+    end
+    for (int i = 0; i < 64; i++) begin
+      c.pilot_seq[i] = rng.range(0, 3);
+    end
+    return c;
+  endfunction
+
+  // Register images of a configuration
+  function automatic logic [31:0] mode_word(cfg_t c);
+    return {23'd0, 1'(c.trk_en), 3'd0, 1'(c.joint), 2'd0, 2'(c.modulation)};
+  endfunction
+
+  function automatic logic [31:0] window_word(cfg_t c);
+    return {10'd0, 6'(c.n2), 8'd0, 8'(c.n1)};
+  endfunction
+
+  function automatic logic [31:0] slicer_word(cfg_t c);
+    return {13'd0, 3'(c.rshift), 2'd0, 14'(c.spacing)};
+  endfunction
+
+  function automatic logic [31:0] loop_word(cfg_t c);
+    return {19'd0, 5'(c.kp), 3'd0, 5'(c.ki)};
+  endfunction
+
+  // Writes every shadow that differs from the last programmed image
+  cfg_t programmed;
+  bit programmed_valid;
+
+  task automatic program_cfg(cfg_t c, bit commit = 1'b1, bit preload = 1'b0);
+    int last;
+    bit all;
+    logic [31:0] rdata;
+    bit err;
+    all = !programmed_valid;
+    last = 0;
+    if (all || mode_word(c) != mode_word(programmed)) last = apb_post(1, ADDR_MODE, mode_word(c));
+    if (all || window_word(c) != window_word(programmed))
+      last = apb_post(1, ADDR_WINDOW, window_word(c));
+    if (all || slicer_word(c) != slicer_word(programmed))
+      last = apb_post(1, ADDR_SLICER, slicer_word(c));
+    if (HAS_TRACKER) begin
+      if (all || loop_word(c) != loop_word(programmed))
+        last = apb_post(1, ADDR_LOOP, loop_word(c));
+      if (all || c.preload != programmed.preload)
+        last = apb_post(1, ADDR_PRELOAD, 32'(c.preload) & 32'hFFFF);
+      if (all || c.lock_thr != programmed.lock_thr)
+        last = apb_post(1, ADDR_LOCK_THR, 32'(c.lock_thr));
+    end
+    if (all || c.vote != programmed.vote) last = apb_post(1, ADDR_VOTE, 32'(c.vote));
+    for (int i = 0; i < 32; i++) begin
+      if (all || c.weight[i] != programmed.weight[i])
+        last = apb_post(1, ADDR_WEIGHT + 12'(4 * i), 32'(c.weight[i]) & 32'hFF);
+    end
+    for (int i = 0; i < 64; i++) begin
+      if (all || c.pilot_seq[i] != programmed.pilot_seq[i])
+        last = apb_post(1, ADDR_PILOT_SEQ + 12'(4 * i), 32'(c.pilot_seq[i]));
+    end
+    if (commit) last = apb_post(1, ADDR_CTRL, {30'd0, preload, 1'b1});
+    if (last != 0) apb_wait(last, rdata, err);
+    programmed = c;
+    programmed_valid = 1;
+  endtask
+
+  // Plant follows the configuration
+  function automatic void plant_follow(cfg_t c);
+    real energy;
+    tx.modulation = c.modulation;
+    tx.spacing = c.spacing;
+    for (int i = 0; i < 64; i++) begin
+      tx.pilot_seq[i] = c.pilot_seq[i];
+    end
+    energy = lth_mapper::mean_energy(c.modulation) * (real'(c.spacing) / 16.0) ** 2;
+    if (noise_on) awgn.set_snr(link_snr_db, energy);
+    else awgn.sigma = 0.0;
+  endfunction
+
+  function automatic lth_beat make_beat();
+    lth_beat beat;
+    beat = tx.next_beat();
+    laser.apply(beat);
+    awgn.apply(beat);
+    quant.apply(beat);
+    return beat;
+  endfunction
+
+  task automatic queue_beat(lth_beat beat);
+    while (stim_q.size() >= 4) @(posedge clk);
+    stim_q.push_back(beat);
+  endtask
+
+  task automatic send_beats(int count);
+    repeat (count) queue_beat(make_beat());
+  endtask
+
+  // Finishes the current frame so that the next beat starts one
+  task automatic finish_frame();
+    while (tx.framing && tx.beat_in_frame != 0) queue_beat(make_beat());
+  endtask
+
+  // Register-visible state against the model, with the block drained
+  task automatic check_stats();
+    int regs[16];
+    logic [31:0] value;
+    drain();
+    lth_model_regs(regs);
+
+    if (HAS_TRACKER) begin
+      reg_read(ADDR_FREQ, value);
+      if ($signed(value[15:0]) != regs[0]) register_fail("FREQ.W", -1, regs[0],
+                                                $signed(value[15:0]));
+      if (int'(value[16]) != regs[1]) register_fail("FREQ.LOCK", -1, regs[1], value[16]);
+      if (value[31:17] != 0) register_fail("FREQ.reserved", -1, 0, value);
+    end else if (regs[0] != 0 || regs[1] != 0) begin
+      register_fail("model W without tracker", -1, 0, regs[0]);
+    end
+
+    reg_read(ADDR_STATUS, value);
+    if (value != 32'(regs[2] & 32'h1F)) register_fail("STATUS", -1, regs[2], value);
+    if (irq !== |(value[4:0] & 5'(irq_mask)))
+      register_fail("irq", -1, |(value[4:0] & 5'(irq_mask)), irq);
+
+    for (int p = 0; p < 2; p++) begin
+      logic [11:0] base;
+      base = p ? ADDR_STATS1 : ADDR_STATS0;
+      reg_read(base + 12'h000, value);
+      if (value != 32'(regs[3+4*p])) register_fail("SLIP_CNT", p, regs[3+4*p], value);
+      reg_read(base + 12'h004, value);
+      if (value != 32'(regs[4+4*p])) register_fail("PILOT_CNT", p, regs[4+4*p], value);
+      reg_read(base + 12'h008, value);
+      if (value != 32'(regs[5+4*p])) register_fail("PILOT_ERR", p, regs[5+4*p], value);
+      reg_read(base + 12'h00C, value);
+      if (value != 32'(regs[6+4*p])) register_fail("VAR", p, regs[6+4*p], value);
+    end
+    if (verbose)
+      $display("[%0d] stats W=%0d lock=%0d status=%0h slips=%0d/%0d pilots=%0d/%0d err=%0d/%0d",
+               cycle, regs[0], regs[1], regs[2], regs[3], regs[7], regs[4], regs[8], regs[5],
+               regs[9]);
+  endtask
+
+  // Plain link at one modulation, committed at the next frame start
+  task automatic start_link(cfg_t c, bit preload = 1'b0);
+    finish_frame();
+    program_cfg(c, 1'b1, preload);
+    plant_follow(c);
+  endtask
+
+  task automatic plant_init();
+    rng = new(64'(seed));
+    apb_rng = new(64'(seed) * 31 + 5);
+    tx = new(LANES, seed);
+    laser = new(rng);
+    awgn = new(rng);
+    quant = new();
+    noise_on = 1;
+    link_snr_db = 20.0;
+    programmed_valid = 0;
+    tx.pilot_spacing = (LANES >= 32) ? LANES / 2 : 32;
+    tx.frame_beats = (LANES >= 64) ? 8 : 16;
+    laser.set_linewidth(100.0e3);
+  endtask
+
+  function automatic void report_ber(string label);
+    $display("  %s: BER %0.2e over %0d bits", label, ber.rate(), ber.bits);
+    ber.clear();
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Register map
+  task automatic test_regs();
+    logic [31:0] value;
+    logic [31:0] data;
+    cfg_t c;
+
+    // every address after reset
+    for (int a = 0; a < 4096; a += 4) reg_read(12'(a), value);
+    check_stats();
+
+    // misaligned and partial accesses
+    for (int a = 1; a < 4; a++) begin
+      reg_read(ADDR_ID + 12'(a), value);
+      reg_read(ADDR_MODE + 12'(a), value);
+      reg_write(ADDR_MODE + 12'(a), 32'h12);
+      reg_write(ADDR_WEIGHT + 12'(a), 32'h55);
+    end
+    reg_write(ADDR_MODE, 32'h12, 4'b0111);
+    reg_write(ADDR_MODE, 32'h12, 4'b1110);
+    reg_write(ADDR_MODE, 32'h12, 4'b0000);
+    reg_write(ADDR_WEIGHT, 32'h12, 4'b0001);
+    reg_write(ADDR_IRQ_MASK, 32'h1F, 4'b0001);
+
+    // read-only and unmapped
+    reg_write(ADDR_ID, 32'h0);
+    reg_write(ADDR_BUILD, 32'h0);
+    reg_write(ADDR_TIMING, 32'h0);
+    reg_write(ADDR_FREQ, 32'h1234);
+    for (int a = 0; a < 16; a += 4) begin
+      reg_write(ADDR_STATS0 + 12'(a), 32'h1);
+      reg_write(ADDR_STATS1 + 12'(a), 32'h1);
+    end
+    reg_write(12'h00C, 32'hFFFFFFFF);
+    reg_write(12'h03C, 32'hFFFFFFFF);
+    reg_write(12'h044, 32'hFFFFFFFF);
+    reg_write(12'h210, 32'hFFFFFFFF);
+    reg_write(12'h230, 32'hFFFFFFFF);
+    reg_write(12'hFFC, 32'hFFFFFFFF);
+    if (!HAS_TRACKER) begin
+      reg_write(ADDR_MODE, 32'h0000_0100);
+      reg_write(ADDR_MODE, 32'h0000_0000);
+      reg_write(ADDR_LOOP, 32'h0000_040D);
+      reg_write(ADDR_PRELOAD, 32'h0000_1234);
+      reg_write(ADDR_LOCK_THR, 32'h0000_0100);
+    end
+
+    // illegal values are refused whole
+    if (!HAS_CROSS) begin
+      reg_write(ADDR_MODE, 32'h0000_0011);
+      reg_write(ADDR_MODE, 32'h0000_0003);
+    end
+    reg_write(ADDR_WINDOW, {10'd0, 6'd5, 8'd0, 8'd0});
+    reg_write(ADDR_WINDOW, {10'd0, 6'd5, 8'd0, 8'd2});
+    if (NMAX1 < 255) reg_write(ADDR_WINDOW, {10'd0, 6'd5, 8'd0, 8'(NMAX1 + 2)});
+    if (HAS_ML) begin
+      reg_write(ADDR_WINDOW, {10'd0, 6'd0, 8'd0, 8'd9});
+      reg_write(ADDR_WINDOW, {10'd0, 6'd4, 8'd0, 8'd9});
+      if (NMAX2 < 63) reg_write(ADDR_WINDOW, {10'd0, 6'(NMAX2 + 2), 8'd0, 8'd9});
+    end
+    reg_write(ADDR_SLICER, 32'h0004_0000);
+    reg_write(ADDR_SLICER, 32'h0004_000F);
+    if (HAS_TRACKER) begin
+      reg_write(ADDR_LOOP, 32'(KI_MIN - 1));
+      reg_write(ADDR_LOOP, 32'd25);
+      reg_write(ADDR_LOOP, 32'd31);
+      if (KP_MIN > 1) reg_write(ADDR_LOOP, {19'd0, 5'(KP_MIN - 1), 3'd0, 5'(KI_MIN)});
+      reg_write(ADDR_LOOP, {19'd0, 5'd25, 3'd0, 5'(KI_MIN)});
+    end
+    for (int v = 0; v < 8; v++) begin
+      if (v == 0 || v > 4) reg_write(ADDR_VOTE, 32'(v));
+    end
+    reg_write(ADDR_VAR_CTRL, 32'd21);
+    reg_write(ADDR_VAR_CTRL, 32'd31);
+    for (int a = ADDR_CTRL; a <= ADDR_VAR_CTRL; a += 4) begin
+      reg_read(12'(a), value);
+    end
+
+    // legal values with reserved bits set
+    reg_write(ADDR_MODE, 32'hFFFF_FEEC | (HAS_CROSS ? 32'h3 : 32'h2));
+    reg_write(ADDR_WINDOW, 32'hFFC0_FF00 | {10'd0, 6'(NMAX2), 8'd0, 8'(NMAX1)});
+    reg_write(ADDR_WINDOW, 32'h0001_0001);
+    reg_write(ADDR_SLICER, 32'hFFF8_C000 | 32'h0007_3FFF);
+    reg_write(ADDR_SLICER, 32'h0000_0010);
+    if (HAS_TRACKER) begin
+      reg_write(ADDR_LOOP, 32'hFFFF_E0E0 | {19'd0, 5'd24, 3'd0, 5'd24});
+      reg_write(ADDR_LOOP, {19'd0, 5'(KP_MIN), 3'd0, 5'(KI_MIN)});
+      reg_write(ADDR_LOOP, {19'd0, 5'd0, 3'd0, 5'(KI_MIN)});
+      reg_write(ADDR_PRELOAD, 32'hABCD_8001);
+      reg_write(ADDR_LOCK_THR, 32'h1234_FFFF);
+    end
+    for (int v = 1; v <= 4; v++) begin
+      reg_write(ADDR_VOTE, 32'hFFFF_FFF8 | 32'(v));
+    end
+    reg_write(ADDR_VAR_CTRL, 32'hFFFF_FFE0 | 32'd20);
+    reg_write(ADDR_VAR_CTRL, 32'd0);
+    reg_write(ADDR_IRQ_MASK, 32'hFFFF_FFFF);
+    reg_write(ADDR_STATUS, 32'hFFFF_FFFF);
+    for (int i = 0; i < 32; i++) begin
+      reg_write(ADDR_WEIGHT + 12'(4 * i), $urandom);
+    end
+    for (int i = 0; i < 64; i++) begin
+      reg_write(ADDR_PILOT_SEQ + 12'(4 * i), $urandom);
+    end
+    for (int a = 0; a < 12'h300; a += 4) reg_read(12'(a), value);
+    reg_write(ADDR_VAR_CTRL, 32'd10);
+
+    // commit handshake without traffic, then one frame takes it
+    reg_write(ADDR_CTRL, 32'h0000_0102);
+    reg_read(ADDR_CTRL, value);
+    reg_write(ADDR_CTRL, 32'h0000_0001);
+    reg_read(ADDR_CTRL, value);
+    reg_write(ADDR_CTRL, 32'h0000_0000);
+    reg_read(ADDR_CTRL, value);
+    if (value[0] !== 1'b1) fail("CTRL.COMMIT pending", accepted, -1, -1, 1, value[0]);
+    c = cfg_link(0, 18.0);
+    plant_follow(c);
+    tx.restart_frame();
+    send_beats(6);
+    drain();
+    reg_read(ADDR_CTRL, value);
+    if (commits_taken != 1) fail("commits taken", accepted, -1, -1, 1, commits_taken);
+    check_stats();
+
+    // reset brings every register back
+    reset_dut(2);
+    for (int a = 0; a < 12'h300; a += 4) reg_read(12'(a), value);
+    check_stats();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Every modulation, joint off and on
+  task automatic test_mods();
+    int mods[$];
+    cfg_t c;
+    mods = HAS_CROSS ? '{0, 1, 2, 3} : '{0, 2};
+    ber_enable = 1;
+    foreach (mods[m]) begin
+      for (int joint = 0; joint < 2; joint++) begin
+        link_snr_db = nominal_snr(mods[m]);
+        c = cfg_link(mods[m], link_snr_db);
+        c.joint = joint;
+        c.vote = rng.range(1, 4);
+        start_link(c);
+        send_beats(3 * tx.frame_beats);
+        finish_frame();
+        check_stats();
+        report_ber($sformatf("mod %0d joint %0d", mods[m], joint));
+      end
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Window lengths at their limits
+  task automatic test_windows();
+    int n1_list[6];
+    int n2_list[6];
+    cfg_t c;
+    n1_list = '{1, NMAX1, 1, NMAX1, 3, NMAX1 - 2};
+    n2_list = '{1, NMAX2, NMAX2, 1, NMAX2 - 2, 3};
+    link_snr_db = 18.0;
+    for (int k = 0; k < 6; k++) begin
+      c = cfg_link(k % 2 == 0 ? 0 : 2, link_snr_db);
+      c.n1 = n1_list[k];
+      c.n2 = n2_list[k];
+      c.joint = k % 3 == 1;
+      start_link(c);
+      send_beats(2 * tx.frame_beats);
+    end
+    finish_frame();
+    check_stats();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // The same input with and without gaps
+  task automatic gap_run(real probability, int beats, output int unsigned hashes[$]);
+    cfg_t c;
+    plant_init();
+    reset_dut(3);
+    output_hash.delete();
+    gaps.probability = 0.0;
+    tx.frame_beats = 64;
+    laser.set_linewidth(300.0e3);
+    link_snr_db = 18.0;
+    c = cfg_link(0, link_snr_db);
+    c.joint = 1;
+    start_link(c);
+    gaps.probability = probability;
+    gaps.max_length = 5;
+    for (int b = 0; b < beats; b++) begin
+      queue_beat(make_beat());
+      if (tx.beat_in_frame == 4) begin
+        // mode change well ahead of the next frame start
+        wait_accepted(accepted + stim_q.size());
+        c.joint = !c.joint;
+        c.modulation = (c.modulation == 0) ? 2 : 0;
+        program_cfg(c);
+      end
+    end
+    drain();
+    hashes = output_hash;
+    check_stats();
+    gaps.probability = 0.0;
+  endtask
+
+  task automatic test_gaps();
+    int unsigned plain[$];
+    int unsigned gapped[$];
+    int beats;
+    beats = (LANES >= 64) ? 150 : 200;
+    gap_run(0.0, beats, plain);
+    gap_run(0.35, beats, gapped);
+    if (plain.size() != gapped.size())
+      fail("output count with gaps", -1, -1, -1, plain.size(), gapped.size());
+    foreach (plain[b]) if (plain[b] != gapped[b]) fail("output with gaps", b, -1, -1, plain[b], gapped[b]);
+    if (plain.size() < beats - 4) fail("outputs seen", -1, -1, -1, beats - 2, plain.size());
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Carrier phase crossing +/-pi (and pi/4) between lane LANES-1 and lane 0
+  task automatic crossing_segment(real target, real step);
+    int lead;
+    lead = 4;
+    laser.frequency = step;
+    laser.ramp = 0.0;
+    laser.step_variance = 0.0;
+    laser.phase = target - step * (real'(lead * LANES) - 0.5);
+    send_beats(2 * lead);
+  endtask
+
+  task automatic test_wrap();
+    cfg_t c;
+    link_snr_db = 22.0;
+    c = cfg_link(0, link_snr_db);
+    start_link(c);
+    send_beats(tx.frame_beats);
+    crossing_segment(PI, 2.0e-3);
+    crossing_segment(PI, -2.0e-3);
+    crossing_segment(PI / 4.0, 1.0e-3);
+    crossing_segment(-PI / 4.0, -1.0e-3);
+    crossing_segment(PI, 2.0e-2);
+
+    // random walk around pi
+    laser.frequency = 0.0;
+    laser.phase = PI;
+    laser.set_linewidth(2.0e6);
+    send_beats(3 * tx.frame_beats);
+    c.joint = 1;
+    start_link(c);
+    laser.phase = PI;
+    send_beats(2 * tx.frame_beats);
+    finish_frame();
+    check_stats();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Commits on short frames with shadow writes in flight
+  task automatic random_shadow_write(ref cfg_t c);
+    int pick;
+    logic [31:0] data;
+    bit illegal;
+    pick = apb_rng.range(0, 119);
+    illegal = apb_rng.range(0, 19) == 0;
+    if (pick >= 100) begin
+      // the monitor predicts CTRL.COMMIT in every cycle from its own commit rule
+      reg_read(pick < 112 ? ADDR_CTRL : ADDR_MODE + 12'(4 * apb_rng.range(0, 5)), data);
+    end else if (pick < 35) begin
+      reg_write(ADDR_CTRL, {30'd0, 1'(apb_rng.range(0, 3) == 0), 1'b1});
+    end else if (pick < 50) begin
+      c.modulation = HAS_CROSS ? apb_rng.range(0, 3) : 2 * apb_rng.range(0, 1);
+      c.joint = apb_rng.range(0, 1);
+      c.trk_en = HAS_TRACKER ? apb_rng.range(0, 1) : 0;
+      reg_write(ADDR_MODE, mode_word(c));
+    end else if (pick < 60) begin
+      c.n1 = illegal ? 2 * apb_rng.range(0, NMAX1 / 2) : 2 * apb_rng.range(0, NMAX1 / 2) + 1;
+      c.n2 = 2 * apb_rng.range(0, NMAX2 / 2) + 1;
+      reg_write(ADDR_WINDOW, window_word(c));
+    end else if (pick < 65) begin
+      c.spacing = nominal_spacing(0) + apb_rng.range(-150, 150);
+      c.rshift = apb_rng.range(4, 6);
+      reg_write(ADDR_SLICER, illegal ? 32'd3 : slicer_word(c));
+    end else if (pick < 70) begin
+      c.ki = illegal ? KI_MIN - 1 : apb_rng.range(KI_MIN, 24);
+      c.kp = apb_rng.range(0, 1) ? 0 : apb_rng.range(KP_MIN, 24);
+      reg_write(ADDR_LOOP, loop_word(c));
+    end else if (pick < 75) begin
+      c.preload = apb_rng.range(-20000, 20000);
+      reg_write(ADDR_PRELOAD, 32'(c.preload) & 32'hFFFF);
+    end else if (pick < 78) begin
+      c.lock_thr = apb_rng.range(0, 65535);
+      reg_write(ADDR_LOCK_THR, 32'(c.lock_thr));
+    end else if (pick < 83) begin
+      c.vote = illegal ? 0 : apb_rng.range(1, 4);
+      reg_write(ADDR_VOTE, 32'(c.vote));
+    end else if (pick < 93) begin
+      data = 32'(apb_rng.range(-127, 127));
+      reg_write(ADDR_WEIGHT + 12'(4 * apb_rng.range(0, 31)), data);
+    end else begin
+      reg_write(ADDR_PILOT_SEQ + 12'(4 * apb_rng.range(0, 63)), 32'(apb_rng.range(0, 3)));
+    end
+  endtask
+
+  // Writes whose access phase falls in the cycle of the taking beat. Beats
+  // and requests are queued together after a rising edge, so the access of the
+  // first request lines up with the second beat.
+  task automatic commit_race(ref cfg_t c);
+    lth_beat beat;
+    int races;
+    races = commit_races;
+    tx.frame_beats = 64;
+    for (int k = 0; k < 4; k++) begin
+      drain();
+      wait_cycles(LATENCY);
+      reg_write(ADDR_CTRL, 32'h1);
+      @(posedge clk);
+      for (int b = 0; b < 6; b++) begin
+        beat = make_beat();
+        beat.frame_start = b == 1;
+        stim_q.push_back(beat);
+      end
+      case (k)
+        0: begin
+          c.joint = !c.joint;
+          void'(apb_post(1, ADDR_MODE, mode_word(c)));
+        end
+        1: void'(apb_post(1, ADDR_CTRL, 32'h1));
+        2: void'(apb_post(1, ADDR_WEIGHT + 12'd20, 32'h81));
+        default: void'(apb_post(1, ADDR_CTRL, 32'h3));
+      endcase
+      tx.restart_frame();
+      send_beats(70);
+    end
+    check_stats();
+    if (commit_races - races < 4) fail("commit races hit", accepted, -1, -1, 4,
+                                       commit_races - races);
+  endtask
+
+  task automatic test_commit();
+    cfg_t c;
+    cfg_t scratch;
+    bit done;
+    int frames;
+    frames = (LANES >= 64) ? 150 : 400;
+    link_snr_db = 18.0;
+    c = cfg_link(0, link_snr_db);
+    start_link(c);
+    send_beats(tx.frame_beats);
+    finish_frame();
+    scratch = c;
+    done = 0;
+    fork
+      begin
+        for (int f = 0; f < frames; f++) begin
+          tx.frame_beats = rng.range(1, 4);
+          send_beats(tx.frame_beats);
+        end
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          random_shadow_write(scratch);
+          wait_cycles(apb_rng.range(0, 3));
+        end
+      end
+    join
+    tx.frame_beats = 8;
+    send_beats(8);
+    check_stats();
+    if (commits_taken < 4) fail("commits taken", accepted, -1, -1, 4, commits_taken);
+    commit_race(scratch);
+    if (verbose) $display("commits at beats %p", commit_beats);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Joint mode toggled at frame starts near pi/4
+  task automatic test_joint();
+    cfg_t c;
+    int frames;
+    frames = 12;
+    link_snr_db = 16.0;
+    c = cfg_link(0, link_snr_db);
+    tx.frame_beats = 56;
+    laser.phase = PI / 4.0;
+    laser.set_linewidth(500.0e3);
+    laser.pol_offset[1] = 0.08;
+    start_link(c);
+    for (int f = 0; f < frames; f++) begin
+      send_beats(1);
+      c.joint = !c.joint;
+      program_cfg(c);
+      send_beats(tx.frame_beats - 1);
+      if (f % 4 == 3) laser.phase = PI / 4.0;
+    end
+    check_stats();
+    if (commits_taken < frames) fail("commits taken", accepted, -1, -1, frames, commits_taken);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Reset in mid-traffic with a beat and an APB access right after release
+  task automatic test_reset();
+    cfg_t c;
+    int write_id;
+    int read_id;
+    logic [31:0] value;
+    bit err;
+    link_snr_db = 18.0;
+    for (int round = 0; round < 3; round++) begin
+      c = cfg_link(round == 1 ? 2 : 0, link_snr_db);
+      programmed_valid = 0;
+      start_link(c);
+      send_beats(rng.range(3, 40));
+      repeat (6) stim_q.push_back(make_beat());
+
+      // reset while beats are in flight
+      @(posedge clk);
+      junk_in_reset = 1;
+      reset_left = 1 + 2 * round;
+      write_id = apb_post(1, ADDR_MODE, 32'h0000_0012);
+      read_id = apb_post(0, ADDR_MODE, 0);
+      @(negedge clk);
+      while (reset_left > 0) @(negedge clk);
+      apb_wait(write_id, value, err);
+      apb_wait(read_id, value, err);
+      if (first_accept_cycle != release_cycle)
+        fail("beat in first cycle after release", 0, -1, -1, release_cycle, first_accept_cycle);
+      if (first_access_cycle != release_cycle)
+        fail("APB access in first cycle after release", 0, -1, -1, release_cycle,
+             first_access_cycle);
+      if (err) fail("write in first cycle after release", 0, -1, -1, 0, err);
+
+      // reset values, then the link again
+      for (int a = ADDR_CTRL; a <= ADDR_VAR_CTRL; a += 4) begin
+        reg_read(12'(a), value);
+      end
+      send_beats(rng.range(2, 20));
+      programmed_valid = 0;
+      start_link(c);
+      send_beats(2 * tx.frame_beats);
+      check_stats();
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Zero and saturated symbols
+  task automatic test_extremes();
+    cfg_t c;
+    lth_beat beat;
+    link_snr_db = 18.0;
+    c = cfg_link(0, link_snr_db);
+    start_link(c);
+    send_beats(4);
+    for (int segment = 0; segment < 6; segment++) begin
+      for (int b = 0; b < 8; b++) begin
+        beat = make_beat();
+        for (int k = 0; k < 2 * LANES; k++) begin
+          int pick;
+          pick = rng.range(0, 9);
+          case (segment)
+            0: begin
+              beat.sym_re[k] = 0;
+              beat.sym_im[k] = 0;
+            end
+            1: begin
+              beat.sym_re[k] = rng.range(0, 1) ? 511 : -512;
+              beat.sym_im[k] = rng.range(0, 1) ? 511 : -512;
+            end
+            2: begin
+              beat.sym_re[k] = lth_quantizer::quantize_one(beat.value_re[k] * 3.0);
+              beat.sym_im[k] = lth_quantizer::quantize_one(beat.value_im[k] * 3.0);
+            end
+            3: begin
+              if (pick < 3) begin
+                beat.sym_re[k] = 0;
+                beat.sym_im[k] = 0;
+              end else if (pick < 5) begin
+                beat.sym_re[k] = rng.range(0, 1) ? 511 : -512;
+                beat.sym_im[k] = rng.range(-512, 511);
+              end else if (pick < 6) begin
+                beat.sym_re[k] = -512;
+                beat.sym_im[k] = -512;
+              end
+            end
+            4: begin
+              beat.sym_re[k] = rng.range(-512, 511);
+              beat.sym_im[k] = rng.range(-512, 511);
+            end
+            default: begin
+              if (pick < 5) begin
+                beat.sym_re[k] = 0;
+                beat.sym_im[k] = pick - 2;
+              end
+            end
+          endcase
+        end
+        queue_beat(beat);
+      end
+      send_beats(2);
+    end
+    finish_frame();
+    check_stats();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Corner regions of 32QAM and 128QAM
+  task automatic test_corners();
+    cfg_t c;
+    lth_beat beat;
+    real scale;
+    real low;
+    real high;
+    if (!HAS_CROSS) fail_text("corners needs a build with HAS_CROSS");
+    for (int pass = 0; pass < 4; pass++) begin
+      int modulation;
+      modulation = (pass % 2 == 0) ? 1 : 3;
+      link_snr_db = 30.0;
+      c = cfg_link(modulation, link_snr_db);
+      c.joint = pass >= 2;
+      noise_on = 0;
+      laser.step_variance = 0.0;
+      laser.frequency = 0.0;
+      laser.phase = (pass >= 2) ? 0.01 : 0.0;
+      start_link(c);
+      scale = real'(c.spacing) / 16.0;
+      low = (modulation == 1) ? 3.2 : 7.2;
+      high = (modulation == 1) ? 6.2 : 12.0;
+      for (int b = 0; b < 3 * tx.frame_beats; b++) begin
+        beat = make_beat();
+        for (int k = 0; k < 2 * LANES; k++) begin
+          real mag_re;
+          real mag_im;
+          if (beat.pilot[k] || rng.range(0, 3) == 0) continue;
+          mag_re = low + (high - low) * rng.uniform();
+          mag_im = (rng.range(0, 2) == 0) ? mag_re : low + (high - low) * rng.uniform();
+          beat.sym_re[k] = lth_quantizer::quantize_one((rng.range(0, 1) ? 1.0 : -1.0) * mag_re *
+                                                       scale);
+          beat.sym_im[k] = lth_quantizer::quantize_one((rng.range(0, 1) ? 1.0 : -1.0) * mag_im *
+                                                       scale);
+          if (rng.range(0, 3) == 0) beat.sym_im[k] = (beat.sym_im[k] < 0) ?
+              -((beat.sym_re[k] < 0) ? -beat.sym_re[k] : beat.sym_re[k]) :
+              ((beat.sym_re[k] < 0) ? -beat.sym_re[k] : beat.sym_re[k]);
+        end
+        queue_beat(beat);
+      end
+      finish_frame();
+    end
+    check_stats();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Slips, counters, VAR, STATUS and irq
+  task automatic test_stats();
+    cfg_t c;
+    link_snr_db = 19.0;
+    c = cfg_link(0, link_snr_db);
+    c.vote = 2;
+    reg_write(ADDR_VAR_CTRL, 32'd3);
+    reg_write(ADDR_IRQ_MASK, 32'h01);
+    start_link(c);
+    send_beats(2 * tx.frame_beats);
+    laser.quarter_turn_rate = 1.0 / 1500.0;
+    for (int round = 0; round < 4; round++) begin
+      c.vote = round + 1;
+      start_link(c);
+      send_beats(3 * tx.frame_beats);
+      check_stats();
+      case (round)
+        0: reg_write(ADDR_STATUS, 32'h0000_0001);
+        1: reg_write(ADDR_CTRL, 32'h0000_0100);
+        2: begin
+          reg_write(ADDR_VAR_CTRL, 32'd1);
+          reg_write(ADDR_IRQ_MASK, 32'h1F);
+        end
+        default: reg_write(ADDR_STATUS, 32'h0000_001F);
+      endcase
+      check_stats();
+    end
+    laser.quarter_turn_rate = 0.0;
+    reg_write(ADDR_VAR_CTRL, 32'd0);
+    send_beats(tx.frame_beats);
+    check_stats();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Frequency tracker
+  task automatic expect_lock(real word, real tolerance);
+    int regs[16];
+    lth_model_regs(regs);
+    if (regs[1] != 1) fail("tracker lock", accepted, -1, -1, 1, regs[1]);
+    if (real'(regs[0]) > word + tolerance || real'(regs[0]) < word - tolerance)
+      fail("tracker W", accepted, -1, -1, longint'(word), regs[0]);
+  endtask
+
+  task automatic tracker_run(real word, real ramp_words, int ki, int kp, bit preload,
+                             int beats, bit check_hold, real tolerance = 1200.0);
+    cfg_t c;
+    real linewidth;
+    int regs[16];
+    if (!HAS_TRACKER) fail_text("tracker test needs a build with HAS_TRACKER");
+    if (!$value$plusargs("SNR=%f", link_snr_db)) link_snr_db = 24.0;
+    c = cfg_link(0, link_snr_db);
+    c.n1 = min_int(63, NMAX1);
+    c.trk_en = 1;
+    // Delta carries the stage-1 noise of eight lanes, about 10000 A18 units rms
+    // at N1 = 31 and 24 dB, so the reset LOCK_THR of 2048 never locks here.
+    c.lock_thr = 30000;
+    void'($value$plusargs("LOCK_THR=%d", c.lock_thr));
+
+    // The laser random walk alone moves Delta by thousands of A18 units per
+    // beat at 100 kHz, far past LOCK_THR, so we keep the carrier clean here.
+    if (!$value$plusargs("LINEWIDTH=%f", linewidth)) linewidth = 0.0;
+    laser.set_linewidth(linewidth);
+    c.ki = ki;
+    c.kp = kp;
+    c.preload = preload ? int'(word) : 0;
+    laser.set_offset_a24(word);
+    laser.ramp = 2.0 * PI * ramp_words / 16777216.0;
+    start_link(c, preload);
+    for (int b = 0; b < beats; b += 4 * tx.frame_beats) begin
+      send_beats(4 * tx.frame_beats);
+      check_stats();
+    end
+    if (check_hold) begin
+      lth_model_regs(regs);
+      expect_lock(laser.frequency * 16777216.0 / (2.0 * PI), tolerance);
+      reg_write(ADDR_STATUS, 32'h1F);
+      send_beats(8 * tx.frame_beats);
+      check_stats();
+      expect_lock(laser.frequency * 16777216.0 / (2.0 * PI), tolerance);
+      lth_model_regs(regs);
+      if (regs[2][2]) fail("TRK_UNLOCK after lock", accepted, -1, -1, 0, 1);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  task automatic run_test();
+    plant_init();
+    wait_cycles(8);
+    case (test_name)
+      "regs": test_regs();
+      "mods": test_mods();
+      "windows": test_windows();
+      "gaps": test_gaps();
+      "wrap": test_wrap();
+      "commit": test_commit();
+      "joint": test_joint();
+      "reset": test_reset();
+      "extremes": test_extremes();
+      "corners": test_corners();
+      "stats": test_stats();
+      "trk_pullin_pos": tracker_run(27340.0, 0.0, KI_MIN + 1, KP_MIN + 2, 0, 1600, 1);
+      "trk_pullin_neg": tracker_run(-27340.0, 0.0, KI_MIN + 1, KP_MIN + 2, 0, 1600, 1);
+      "trk_ramp": tracker_run(0.0, 13670.0 / (1600.0 * LANES), KI_MIN + 1, KP_MIN + 2, 0, 1600, 0);
+      "trk_gain": tracker_run(13670.0, 0.0, KI_MIN, KP_MIN, 0, 1200, 1, 4000.0);
+      "trk_lock50": tracker_run(13670.0, 0.0, KI_MIN + 2, 0, 1, 600, 1);
+      default: fail_text({"unknown test ", test_name});
+    endcase
+  endtask
+
+endclass
