@@ -1,0 +1,475 @@
+#!/usr/bin/env python3
+"""Draws the mutant lines and writes them to the mutant table."""
+
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+SEED = "louth-cpr-mutants-1"
+CONTROL_ROWS = 15
+DATAPATH_ROWS = 15
+UNIT_MINIMUM = 3
+
+UNITS = {
+    "ingress": ["rtl/lth_ingress.sv"],
+    "tracker": ["rtl/lth_freq_tracker.sv"],
+    "stage1": [
+        "rtl/lth_stage1.sv",
+        "rtl/lth_stage1_term.sv",
+        "rtl/lth_cordic_vector.sv",
+        "rtl/lth_window_sum.sv",
+    ],
+    "unwrap": ["rtl/lth_unwrap.sv", "rtl/lth_unwrap_prefix.sv"],
+    "stage2": [
+        "rtl/lth_stage2.sv",
+        "rtl/lth_stage2_cfg.sv",
+        "rtl/lth_cordic_rotate.sv",
+        "rtl/lth_cordic_paired.sv",
+        "rtl/lth_slicer.sv",
+        "rtl/lth_slicer_thresholds.sv",
+    ],
+    "slip": ["rtl/lth_slip.sv", "rtl/lth_slip_scan.sv"],
+    "regs": ["rtl/lth_regs.sv", "rtl/lth_regs_stats.sv"],
+}
+
+# One quick, single-build, single-seed run of the unit's own testbench. The
+# unit Makefiles take their variant lists from the command line.
+TESTS = {
+    "rtl/lth_ingress.sv": "make -C dv/tb run VARIANT=l4 TEST=gaps SEED=1",
+    "rtl/lth_freq_tracker.sv": "make -C dv/unit/tracker test CONFIGS=l8",
+    "rtl/lth_window_sum.sv": "make -C dv/unit/window_sum test SETS=8:18:26:20000",
+    "rtl/lth_unwrap.sv": "make -C dv/unit/unwrap test LANE_COUNTS=8 SEEDS=1",
+    "rtl/lth_unwrap_prefix.sv": "make -C dv/unit/unwrap test LANE_COUNTS=8 SEEDS=1",
+    "rtl/lth_slicer.sv": "make -C dv/unit/stage2 test VARIANTS=slicer",
+    "rtl/lth_slicer_thresholds.sv": "make -C dv/unit/stage2 test VARIANTS=slicer",
+    "rtl/lth_slip.sv": "make -C dv/unit/slip test VARIANTS=lanes8_cross1 RUNS=lanes8_cross1:1",
+    "rtl/lth_slip_scan.sv": "make -C dv/unit/slip test VARIANTS=lanes8_cross1 RUNS=lanes8_cross1:1",
+}
+UNIT_TESTS = {
+    "stage1": "make -C dv/unit/stage1 test SETS=4:4000",
+    "stage2": "make -C dv/unit/stage2 test VARIANTS=lanes4",
+    "regs": "make -C dv/unit/regs test VARIANTS=default",
+}
+# A mark fault in the ingress only shows once a commit is in flight
+INGRESS_MARK_TEST = "make -C dv/tb run VARIANT=l4 TEST=commit SEED=1"
+
+# Fault operators, in the order they are tried on a line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    ("<=", "<"),
+    (">=", ">"),
+    ("<", "<="),
+    (">", ">="),
+    (">>>", ">>"),
+    ("+", "-"),
+    ("-", "+"),
+    ("&", "|"),
+    ("|", "&"),
+    ("^", "|"),
+    ("!", ""),
+    ("~", ""),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("<<", ">>"),
+    (">>", "<<"),
+    ("[N]", "[N+1]"),
+]
+
+TOKEN = re.compile(
+    r"""(?P<number>\d*'[sS]?[bBoOdDhH][0-9a-fA-FxXzZ_?]+|'[01xXzZ]|\d+)
+      |(?P<word>[A-Za-z_$][\w$]*)
+      |(?P<skip>::|\+:|-:|'\(|\+\+|--|=>|->|\#)
+      |(?P<op>>>>|<<<|===|!==|==|!=|&&|\|\||<=|>=|<<|>>|~\^|\^~|~&|~\||[<>+\-&|^!~])
+      |(?P<other>.)""",
+    re.VERBOSE,
+)
+
+SKIP_START = re.compile(
+    r"^(localparam|parameter|typedef|import|function|endfunction|task|endtask|module|endmodule|"
+    r"always_ff|always_comb|always_latch|always|initial|final|end\b|else\s+begin|begin|endcase|"
+    r"endgenerate|generate|assert|assume|cover|property|endproperty|sequence|bind|\$|"
+    r"`|default\s*:\s*;|for\s*\(\s*(genvar|int)\b)"
+)
+DECLARATION = re.compile(
+    r"^(automatic\s+|static\s+)?(\w+_t|logic|wire|reg|bit|int|integer|byte|shortint|longint|genvar)\b"
+    r"(\s+(signed|unsigned))?\s*(\[[^\]]*\]\s*)*[A-Za-z_]\w*\s*(\[[^\]]*\]\s*)*"
+    r"(,\s*[A-Za-z_]\w*\s*(\[[^\]]*\]\s*)*)*(;|,|\)\s*;)$"
+)
+GENERATE_IF = re.compile(r"^(end\s+else\s+)?(if|else)\b.*begin\s*:\s*\w+$")
+RESET_IF = re.compile(r"^(end\s+else\s+)?if\s*\(\s*!\s*rst_n\s*\)\s*begin$")
+CONDITION = re.compile(r"^(end\s+else\s+if|else\s+if|if|(unique\s+|priority\s+)?case[zx]?|while)\s*\(")
+LVALUE_NBA = re.compile(r"^\s*[\w.\[\]{}:,\s+\-*']*?(?=<=)")
+CONTROL_WORDS = {
+    "valid", "mark", "en", "enable", "rst", "reset", "state", "count", "counter", "cnt", "ptr",
+    "pointer", "addr", "carry", "lock", "unlock", "pending", "busy", "first", "last", "commit",
+    "clear", "beats", "period", "rank", "run", "tally", "slips", "errors", "pilots", "wrap",
+    "select", "sel", "done", "full", "empty", "req", "ack", "ready", "dense", "irq", "pready",
+    "pslverr", "primed", "push", "pop", "load", "seen", "sat", "joint", "release", "hold",
+    "write", "access", "error", "legal", "aligned", "mapped", "update", "request", "take",
+    "leaving", "event", "saturated", "status", "mask", "clamped", "high", "low", "preload",
+}
+
+
+def is_control(text):
+    """True if a signal named in the text has a control word among its parts."""
+    for name in re.findall(r"[A-Za-z_]\w*", text):
+        if name.isupper():
+            continue
+        parts = name.lower().split("_")
+        if any(part in CONTROL_WORDS or part.rstrip("0123456789") in CONTROL_WORDS for part in parts):
+            return True
+    return False
+
+
+def strip_comments(lines):
+    """Returns each line with comments blanked out."""
+    out = []
+    in_block = False
+    for line in lines:
+        text = ""
+        i = 0
+        while i < len(line):
+            if in_block:
+                end = line.find("*/", i)
+                if end < 0:
+                    i = len(line)
+                else:
+                    in_block = False
+                    text += " " * (end + 2 - i)
+                    i = end + 2
+                continue
+            if line.startswith("//", i):
+                break
+            if line.startswith("/*", i):
+                in_block = True
+                text += "  "
+                i += 2
+                continue
+            if line[i] == '"':
+                end = line.find('"', i + 1)
+                end = len(line) if end < 0 else end + 1
+                text += " " * (end - i)
+                i = end
+                continue
+            text += line[i]
+            i += 1
+        out.append(text.rstrip())
+    return out
+
+
+def operators_on(code):
+    """Lists (start, end, text, inside_index) for every mutable token of a code line."""
+    found = []
+    nba = None
+    match = LVALUE_NBA.match(code)
+    if match and not CONDITION.match(code.strip()) and "=" not in match.group(0).replace("<=", ""):
+        nba = match.end()
+    tokens = list(TOKEN.finditer(code))
+
+    # Brackets holding a [msb:lsb] range are left alone, so that a fault never
+    # changes a width or reverses a range.
+    in_range = [False] * len(tokens)
+    stack = []
+    for position, token in enumerate(tokens):
+        if token.group() == "[":
+            stack.append([position, False])
+        elif token.group() == "]" and stack:
+            start, has_range = stack.pop()
+            if has_range:
+                for inner in range(start, position + 1):
+                    in_range[inner] = True
+        elif token.group() == ":" and stack:
+            stack[-1][1] = True
+
+    depth = 0
+    for position, token in enumerate(tokens):
+        kind = token.lastgroup
+        text = token.group()
+        if kind == "other":
+            if text == "[":
+                depth += 1
+            elif text == "]":
+                depth -= 1
+            continue
+        if in_range[position]:
+            continue
+        if kind == "number" and text in ("1'b1", "1'b0"):
+            found.append((token.start(), token.end(), text, depth > 0))
+        if kind == "op":
+            if text == "<=" and token.start() == nba:
+                continue
+            found.append((token.start(), token.end(), text, depth > 0))
+    for index in re.finditer(r"\[(\d+)\]", code):
+        found.append((index.start(), index.end(), "[N]", False))
+    found.sort()
+    return found
+
+
+def mutate(code, line):
+    """Picks the fault for one line: the first listed operator found outside an
+    index, else inside one, at its first occurrence. Returns the new line or None."""
+    found = operators_on(code)
+    if not found:
+        return None
+    for inside in (False, True):
+        for old, new in OPERATORS:
+            for start, end, text, in_index in found:
+                if text != old or in_index != inside:
+                    continue
+                if old == "[N]":
+                    number = re.match(r"\[(\d+)\]", code[start:end]).group(1)
+                    replacement = f"[{number}+1]"
+                else:
+                    replacement = new
+                return line[:start] + replacement + line[end:]
+    return None
+
+
+def candidates(root):
+    """Yields one table row, without id and test, for every mutable statement line."""
+    for unit, files in UNITS.items():
+        for name in files:
+            path = root / name
+            if not path.exists():
+                continue
+            raw = path.read_text().splitlines()
+            code_lines = strip_comments(raw)
+            in_header = False
+            in_struct = False
+            in_params = False
+            in_function_header = False
+            in_declaration = False
+            in_reset = False
+            paren = 0
+            statement_lvalue = None
+            option = None
+            for number, (line, code) in enumerate(zip(raw, code_lines), start=1):
+                stripped = code.strip()
+                if not stripped:
+                    continue
+
+                # Build-option branch, found by its Verible indentation
+                indent = len(code) - len(code.lstrip())
+                branch = re.match(r"^if\s*\(\s*(HAS_\w+)\s*\)\s*begin\s*:", stripped)
+                if branch and option is None:
+                    option = [branch.group(1), 1, indent]
+                elif option and indent == option[2] and re.match(r"^end\s+else\s+begin\b", stripped):
+                    option[1] = 0
+                elif option and indent == option[2] and stripped == "end":
+                    option = None
+
+                if in_reset and stripped.startswith("end"):
+                    in_reset = False
+
+                # Module header and port list
+                if re.match(r"^module\b", stripped):
+                    in_header = True
+                    paren = 0
+                    seen_paren = False
+                if in_header:
+                    paren += stripped.count("(") - stripped.count(")")
+                    seen_paren = seen_paren or "(" in stripped
+                    if seen_paren and paren <= 0 and stripped.endswith(";"):
+                        in_header = False
+                    continue
+
+                # Declarations and boilerplate
+                if re.match(r"^typedef\s+(struct|union|enum)\b", stripped) and "}" not in stripped:
+                    in_struct = True
+                    continue
+                if in_struct:
+                    if stripped.startswith("}"):
+                        in_struct = False
+                    continue
+                if re.match(r"^function\b", stripped):
+                    in_function_header = not stripped.endswith(";")
+                    continue
+                if in_function_header:
+                    in_function_header = not stripped.endswith(";")
+                    continue
+                if re.match(r"^\w+\s*#\s*\($", stripped):
+                    in_params = True
+                    continue
+                if in_params:
+                    if stripped.startswith(")"):
+                        in_params = False
+                    continue
+                if re.match(r"^\)?\s*\w+\s*\($", stripped) or stripped == ");":
+                    continue
+                if in_declaration:
+                    in_declaration = not stripped.endswith(";")
+                    continue
+                if re.match(r"^(localparam|parameter|assert|assume|cover|property)\b", stripped):
+                    in_declaration = not stripped.endswith(";")
+                    continue
+                if SKIP_START.match(stripped) or DECLARATION.match(stripped):
+                    continue
+                if RESET_IF.match(stripped):
+                    in_reset = True
+                    continue
+                if GENERATE_IF.match(stripped):
+                    continue
+
+                # Statement context for continuation lines
+                starts = statement_lvalue is None
+                if starts:
+                    assign = re.match(r"^(assign\s+)?([^=<]*?)\s*(<=|=)(?!=)", stripped)
+                    lvalue = assign.group(2) if assign else ""
+                else:
+                    lvalue = statement_lvalue
+                ends = stripped.endswith(";") or stripped.endswith("begin") or stripped.endswith(":")
+                statement_lvalue = None if ends else lvalue
+
+                # Lint sinks feed nothing, so a fault there is equivalent by construction
+                if re.match(r"^(assign\s+)?unused", stripped):
+                    continue
+
+                new = mutate(code, line)
+                if new is None:
+                    continue
+                # Reset values are control state, because data flops carry no reset
+                control = in_reset or bool(CONDITION.match(stripped)) or is_control(lvalue or "")
+                if not starts or not lvalue:
+                    control = control or is_control(stripped)
+                yield {
+                    "unit": unit,
+                    "file": name,
+                    "line": number,
+                    "class": "control" if control else "datapath",
+                    "build": f"{option[0]}={option[1]}" if option else "",
+                    "old": line.strip(),
+                    "new": new.strip(),
+                }
+
+
+# A line inside a build-option branch is only built with that option off
+OPTION_TESTS = {
+    ("tracker", "HAS_TRACKER=0"): "make -C dv/unit/tracker test CONFIGS=l8_no_tracker",
+    ("stage2", "HAS_ML=0"): "make -C dv/unit/stage2 test VARIANTS=no_ml",
+    ("stage2", "HAS_CROSS=0"): "make -C dv/unit/stage2 test VARIANTS=slicer_square",
+}
+
+
+def test_for(row):
+    if row.get("build", "").endswith("=0"):
+        return OPTION_TESTS[(row["unit"], row["build"])]
+    if row["file"] == "rtl/lth_ingress.sv" and "mark" in row["old"]:
+        return INGRESS_MARK_TEST
+    return TESTS.get(row["file"]) or UNIT_TESTS[row["unit"]]
+
+
+def shuffled(keys, seed):
+    """Orders the candidate keys with shuf and the committed seed."""
+    command = f"shuf --random-source=<(yes {seed})"
+    result = subprocess.run(
+        ["bash", "-c", command], input="\n".join(keys) + "\n", capture_output=True, text=True, check=True
+    )
+    return [key for key in result.stdout.splitlines() if key]
+
+
+HEADER = """\
+# Mutant table of Louth-CPR
+# Every row is a deliberate test bug: a one-line fault that scripts/mutants.sh
+# plants in a copy of the repository to check that the row's test can fail.
+# None of these faults is ever part of the product.
+# Rows are drawn by scripts/mutants_draw.py and only ever added. A row is
+# removed only if its mutant does not build or its line is gone.
+"""
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+
+
+def read_table(path):
+    rows = []
+    if not path.exists():
+        return rows
+    for line in path.read_text().splitlines():
+        if not line or line.startswith("#") or line.startswith("id\t"):
+            continue
+        rows.append(dict(zip(COLUMNS, line.split("\t"))))
+    return rows
+
+
+def write_table(path, rows):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with path.open("w") as out:
+        out.write(HEADER)
+        out.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            out.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", default=".", help="repository to draw from")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--seed", default=SEED)
+    parser.add_argument("--unit", help="add rows of this unit only")
+    parser.add_argument("--control", type=int, help="control rows to add")
+    parser.add_argument("--datapath", type=int, help="datapath rows to add")
+    parser.add_argument("--list", action="store_true", help="print every candidate and stop")
+    args = parser.parse_args()
+
+    root = Path(args.root)
+    table = Path(args.table)
+    pool = list(candidates(root))
+    if args.list:
+        for row in pool:
+            print(f"{row['unit']}\t{row['file']}:{row['line']}\t{row['class']}\t{row['old']}\t{row['new']}")
+        return 0
+
+    # Keys are sorted first so that the draw depends only on the candidates
+    by_key = {f"{row['file']}:{row['line']}:{row['old']}": row for row in pool}
+    order = [by_key[key] for key in shuffled(sorted(by_key), args.seed)]
+
+    existing = read_table(table)
+    if existing and (args.control is None or args.datapath is None):
+        print(f"mutants_draw: {table} exists, give --control and --datapath to add rows", file=sys.stderr)
+        return 1
+    if args.control is None:
+        args.control = CONTROL_ROWS
+    if args.datapath is None:
+        args.datapath = DATAPATH_ROWS
+    taken = {(row["file"], row["old"]) for row in existing}
+    order = [row for row in order if (row["file"], row["old"]) not in taken]
+    if args.unit:
+        order = [row for row in order if row["unit"] == args.unit]
+
+    # A first draw gives every unit its minimum, then fills both classes in
+    # shuffled order. A later draw adds the requested rows to the table.
+    want = {"control": args.control, "datapath": args.datapath}
+    picked = []
+    if not existing and not args.unit:
+        for unit in UNITS:
+            for row in [row for row in order if row["unit"] == unit]:
+                if sum(1 for p in picked if p["unit"] == unit) >= UNIT_MINIMUM:
+                    break
+                if want[row["class"]] > 0:
+                    picked.append(row)
+                    want[row["class"]] -= 1
+    for row in order:
+        if row in picked or want[row["class"]] <= 0:
+            continue
+        picked.append(row)
+        want[row["class"]] -= 1
+    if any(want.values()):
+        print(f"mutants_draw: too few candidates, missing {want}", file=sys.stderr)
+        return 1
+
+    next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
+    picked.sort(key=lambda r: (list(UNITS).index(r["unit"]), r["file"], r["line"]))
+    for row in picked:
+        row["id"] = f"m{next_id:02d}"
+        row["test"] = test_for(row)
+        next_id += 1
+    write_table(table, existing + picked)
+    print(f"mutants_draw: {len(picked)} rows added to {table}, {len(existing) + len(picked)} in all")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
