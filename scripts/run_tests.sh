@@ -22,6 +22,7 @@ suites=(
   "slip dv/unit/slip test"
   "top dv/tb test"
   "top_wide dv/tb test-wide"
+  "perf dv/perf test"
 )
 
 known=dv/tests/known_failures.txt
@@ -36,6 +37,7 @@ run_suite() {
   fi
   case "$name" in
     top*) make -C "$dir" "$target" BUILD_ROOT="$build/$name" JOBS="$jobs" >"$log" 2>&1 ;;
+    perf) make -C "$dir" "$target" BUILD_DIR="$build/$name" JOBS="$jobs" >"$log" 2>&1 ;;
     *) make -C "$dir" "$target" BUILD_DIR="$build/$name" JOBS=2 >"$log" 2>&1 ;;
   esac
   echo "exit status $? after $((SECONDS - start)) s" >>"$log"

@@ -703,6 +703,7 @@ module lth_tb_top #(
   // Module tasks would all be inlined into one coroutine of several hundred
   // thousand lines, which takes minutes to compile.
   `include "lth_tests.sv"
+  `include "lth_perf_tests.sv"
 
   lth_tests tests;
 
@@ -739,7 +740,11 @@ module lth_tb_top #(
     tests = new();
     fork
       begin
-        tests.run_test();
+        begin
+          bit perf_known;
+          perf_dispatch(test_name, perf_known);
+          if (!perf_known) tests.run_test();
+        end
         if (register_failures > 0)
           report_fail_text($sformatf("%0d register checks failed", register_failures));
         $display("TEST %s seed %0d: PASS (%0d beats out, %0d commits)", test_name, seed,

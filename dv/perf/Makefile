@@ -1,0 +1,5 @@
+# Performance targets for the test runner
+.PHONY: test
+test: perf
+
+include ../tb/perf.mk
