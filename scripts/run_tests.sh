@@ -7,22 +7,24 @@ set -uo pipefail
 build=$(realpath -m "${1:-build}")
 jobs=${2:-2}
 parallel=$(( jobs / 2 > 0 ? jobs / 2 : 1 ))
+# The LANES = 128 builds compile with half the cores each, long poles first
+wide_jobs=$(( jobs / 2 > 2 ? jobs / 2 : 2 ))
 mkdir -p "$build/logs"
 
 # name, directory, make target
 suites=(
-  "model dv/model test"
+  "top_wide dv/tb test-wide"
+  "perf dv/perf test"
+  "top dv/tb test"
+  "regs dv/unit/regs test"
+  "slip dv/unit/slip test"
+  "stage2 dv/unit/stage2 test"
+  "tracker dv/unit/tracker test"
   "window_sum dv/unit/window_sum test"
   "stage1 dv/unit/stage1 test"
   "unwrap dv/unit/unwrap test"
   "unwrap_formal dv/formal/unwrap formal"
-  "tracker dv/unit/tracker test"
-  "regs dv/unit/regs test"
-  "stage2 dv/unit/stage2 test"
-  "slip dv/unit/slip test"
-  "top dv/tb test"
-  "top_wide dv/tb test-wide"
-  "perf dv/perf test"
+  "model dv/model test"
 )
 
 known=dv/tests/known_failures.txt
@@ -36,8 +38,8 @@ run_suite() {
     return
   fi
   case "$name" in
-    top*) make -C "$dir" "$target" BUILD_ROOT="$build/$name" JOBS="$jobs" >"$log" 2>&1 ;;
-    perf) make -C "$dir" "$target" BUILD_DIR="$build/$name" JOBS="$jobs" >"$log" 2>&1 ;;
+    top*) make -C "$dir" "$target" BUILD_ROOT="$build/$name" JOBS="$wide_jobs" >"$log" 2>&1 ;;
+    perf) make -C "$dir" "$target" BUILD_DIR="$build/$name" JOBS="$wide_jobs" >"$log" 2>&1 ;;
     *) make -C "$dir" "$target" BUILD_DIR="$build/$name" JOBS=2 >"$log" 2>&1 ;;
   esac
   echo "exit status $? after $((SECONDS - start)) s" >>"$log"
