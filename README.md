@@ -78,7 +78,7 @@ figures below were measured by `make test` on this revision.
 | Top-level tests, default build at `LANES = 128` (`regs`, `windows`, `trk_lock50`, `commit`) | 4 of 4 pass |
 | Latency with continuous input, at the ports | 54 cycles (`LATENCY`) |
 | Unwrapper equals a serial unwrapper, `LANES = 4` | proved, unbounded (abc pdr) |
-| Unit testbenches and model self-test | 148 of 148 pass |
+| Unit testbenches, model self-test and the unwrapper proof | 148 of 148 pass |
 | Mutants (`make mutants`) | 29 of 30 killed, 1 equivalent survivor waived (`doc/mutants.rst`) |
 
 Targets of the requirements, default build at `LANES = 128`, measured by the
