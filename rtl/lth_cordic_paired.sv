@@ -36,24 +36,7 @@ module lth_cordic_paired #(
   localparam logic signed [ROT_DATA_W-1:0] ROUND_BIAS =
       (ROT_GUARD > 0) ? ROT_DATA_W'(1) <<< (ROT_GUARD - 1) : '0;
 
-  localparam logic [ANGLE_W-1:0] ATAN[16] = '{
-      24'd2097152,
-      24'd1238021,
-      24'd654136,
-      24'd332050,
-      24'd166669,
-      24'd83416,
-      24'd41718,
-      24'd20860,
-      24'd10430,
-      24'd5215,
-      24'd2608,
-      24'd1304,
-      24'd652,
-      24'd326,
-      24'd163,
-      24'd81
-  };
+  localparam logic [ANGLE_W-1:0] ATAN[16] = lth_pkg::CORDIC_ATAN;
 
   typedef struct packed {
     logic signed [VEC_DATA_W-1:0] x;

@@ -54,6 +54,26 @@ package lth_pkg;
   localparam int PILOTS_PER_BEAT = 8;
   localparam int VOTE_W = 3;
 
+  // CORDIC angle constants, round(atan(2**-i) * 2**24 / (2*pi))
+  localparam logic [ANGLE_W-1:0] CORDIC_ATAN[16] = '{
+      24'd2097152,
+      24'd1238021,
+      24'd654136,
+      24'd332050,
+      24'd166669,
+      24'd83416,
+      24'd41718,
+      24'd20860,
+      24'd10430,
+      24'd5215,
+      24'd2608,
+      24'd1304,
+      24'd652,
+      24'd326,
+      24'd163,
+      24'd81
+  };
+
   // CORDIC iteration counts
   localparam int S1_POLAR_ITER = 12;
   localparam int S1_ARG_ITER = 12;
