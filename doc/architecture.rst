@@ -86,19 +86,19 @@ Schedule
 Cycle numbers count from the acceptance of a beat at the ports (cycle 0),
 for the beat named in the last column. The constants are in ``lth_pkg``.
 
-===================================== ======= ============ ===============
-Point                                 Cycle   Constant     Counted from
-===================================== ======= ============ ===============
-Input register, mark                  1       ``T_IN``     ``n``
-NCO words ``base``, ``W``             2       ``T_NCO``    ``n``
-Stage-1 cumulative sums               14      (internal)   ``n``
-Stage-2 input (symbols, NCO words)    4       ``T_S2_IN``  ``n+1``
-``theta1``                            23      ``T_S1_OUT`` ``n+1``
+===================================== ======= ================ ===============
+Point                                 Cycle   Constant         Counted from
+===================================== ======= ================ ===============
+Input register, mark                  1       ``T_IN``         ``n``
+NCO words ``base``, ``W``             2       ``T_NCO``        ``n``
+Stage-1 cumulative sums               14      (internal)       ``n``
+Stage-2 input (symbols, NCO words)    4       ``T_S2_IN``      ``n+1``
+``theta1``                            23      ``T_S1_OUT``     ``n+1``
 Unwrap quadrant ``m``                 25      ``T_UNWRAP_OUT`` ``n+1``
-Slope into the queue                  26      ``T_SLOPE``  ``n+1``
-``x2``, ``P``, ``m`` to the corrector 45      ``T_S2_OUT`` ``n+2``
-Output register                       52      ``T_OUT``    ``n+2``
-===================================== ======= ============ ===============
+Slope into the queue                  26      ``T_SLOPE``      ``n+1``
+``x2``, ``P``, ``m`` to the corrector 45      ``T_S2_OUT``     ``n+2``
+Output register                       52      ``T_OUT``        ``n+2``
+===================================== ======= ================ ===============
 
 With continuous input the output register is 54 cycles after acceptance, so
 ``LATENCY = 54``.
@@ -106,33 +106,33 @@ With continuous input the output register is 54 cycles after acceptance, so
 Latency budget
 --------------
 
-===================================================== ====== =====
-Step                                                  Cycles Total
-===================================================== ====== =====
-Input register                                        1      1
-NCO ramp ``base + i*W`` (beside the CORDIC)           (1)
-Polar CORDIC, fold and 12 iterations                  6      7
-NCO subtraction, x4, radius index, weight select      1      8
-Term table and weight products                        3      11
-Carry-save prefix, resolving add with running base    3      14
-Beat hold, window select and subtract                 1      15
-Joint sum and normalization                           2      17
-Arg CORDIC, 12 iterations, /4                         6      23
-(Stage-2 NCO rotation, 16 iterations, from cycle 4)   (19)
-Stage-1 rotation, 12 iterations                       6      29
-Slicer                                                1      30
-Conjugate product, quarter turn by ``m``              1      31
-Carry-save prefix, resolving add with running base    3      34
-Beat hold, window select and subtract                 1      35
-Turn back by ``m``, joint sum                         1      36
-Normalization                                         1      37
-Paired vectoring and rotation, fold and 15 iterations 8      45
-Gain multiply, NCO plus ``P`` phase sum beside it    2      47
-Quadrant turn, pilot quadrant                         1      48
-Serial pilot scan                                     2      50
-Slip turn, final slicer, quarter-turn bits of phase   1      51
-Output register                                       1      52
-===================================================== ====== =====
+====================================================== ====== =====
+Step                                                   Cycles Total
+====================================================== ====== =====
+Input register                                         1      1
+NCO ramp ``base + i*W`` (beside the CORDIC)            (1)
+Polar CORDIC, fold and 12 iterations                   6      7
+NCO subtraction and x4                                 1      8
+Radius index, weight select, term table, products      3      11
+Carry-save prefix, resolving add with running base     3      14
+Beat hold, window select and subtract                  1      15
+Joint sum and normalization                            2      17
+Arg CORDIC, 12 iterations, /4                          6      23
+(Stage-2 NCO rotation, 16 iterations, from cycle 4)    (19)
+Stage-1 rotation, 12 iterations                        6      29
+Slicer                                                 1      30
+Conjugate product, quarter turn by ``m``               1      31
+Carry-save prefix, resolving add with running base     3      34
+Beat hold, window select and subtract                  1      35
+Turn back by ``m``, joint sum                          1      36
+Normalization                                          1      37
+Paired vectoring and rotation, fold and 15 iterations  8      45
+Gain multiply, NCO plus ``P`` phase sum beside it    2 47
+Quadrant turn, pilot quadrant                          1      48
+Serial pilot scan                                      2      50
+Slip turn, final slicer, quarter-turn bits of phase    1      51
+Output register                                        1      52
+====================================================== ====== =====
 
 Totals from cycle 15 on are counted from beat ``n+1``, and from 35 on from beat
 ``n+2``.

@@ -16,15 +16,14 @@ the earliest symbol of a beat.
 Parameters
 ----------
 
-============== ======= ===================================================
-Parameter      Default Meaning
-============== ======= ===================================================
-``LANES``      128     Symbols per polarization per beat, a power of two
-                       from 4 to 128.
-``HAS_ML``     1       Stage-2 maximum-likelihood refinement is built.
-``HAS_CROSS``  1       The 32QAM and 128QAM slicers are built.
-``HAS_TRACKER`` 1      The frequency tracker and NCO are built.
-============== ======= ===================================================
+=============== ======= ================================================================
+Parameter       Default Meaning
+=============== ======= ================================================================
+``LANES``       128     Symbols per polarization per beat, a power of two from 4 to 128.
+``HAS_ML``      1       Stage-2 maximum-likelihood refinement is built.
+``HAS_CROSS``   1       The 32QAM and 128QAM slicers are built.
+``HAS_TRACKER`` 1       The frequency tracker and NCO are built.
+=============== ======= ================================================================
 
 The shipped builds are the default build and the three builds with exactly one
 of ``HAS_ML``, ``HAS_CROSS`` and ``HAS_TRACKER`` set to 0.
@@ -37,34 +36,34 @@ and ``L`` the lane index. Symbol arrays are packed as
 ``[POLS-1:0][LANES-1:0]`` of the packed structures of ``lth_pkg``, with the
 real part in the upper half.
 
-================== ===== ============================== =========================================
-Port               Dir   Width                          Meaning
-================== ===== ============================== =========================================
-``clk``            in    1                              Core clock, 480 MHz
-``rst_n``          in    1                              Active-low reset, asynchronous assert,
-                                                        synchronous release
-``in_valid``       in    1                              A beat is presented this cycle
-``in_sym``         in    2 x LANES x (10 + 10)          I and Q, signed two's complement
-``in_pilot``       in    2 x LANES                      The symbol is a pilot
-``in_frame_start`` in    1                              Lane 0 of this beat starts a frame
-``out_valid``      out   1                              A beat is presented this cycle
-``out_sym``        out   2 x LANES x (10 + 10)          Derotated symbol, signed, within +/-511
-``out_dec``        out   2 x LANES x (5 + 5)            Hard decision, odd level per axis
-``out_phase``      out   2 x LANES x 14                 Phase applied to the symbol, binary angle
-``out_pilot``      out   2 x LANES                      ``in_pilot`` of the same symbol
-``out_frame_start`` out  1                              ``in_frame_start`` of the same beat
-``paddr``          in    12                             APB4 address (byte address)
-``psel``           in    1                              APB4 select
-``penable``        in    1                              APB4 enable
-``pwrite``         in    1                              APB4 write
-``pwdata``         in    32                             APB4 write data
-``pstrb``          in    4                              APB4 write strobes
-``pprot``          in    3                              APB4 protection, ignored
-``prdata``         out   32                             APB4 read data
-``pready``         out   1                              Always 1
-``pslverr``        out   1                              Error response
-``irq``            out   1                              Level interrupt, ``|(STATUS & IRQ_MASK)``
-================== ===== ============================== =========================================
+=================== ===== ============================== =========================================
+Port                Dir   Width                          Meaning
+=================== ===== ============================== =========================================
+``clk``             in    1                              Core clock, 480 MHz
+``rst_n``           in    1                              Active-low reset, asynchronous assert,
+                                                         synchronous release
+``in_valid``        in    1                              A beat is presented this cycle
+``in_sym``          in    2 x LANES x (10 + 10)          I and Q, signed two's complement
+``in_pilot``        in    2 x LANES                      The symbol is a pilot
+``in_frame_start``  in    1                              Lane 0 of this beat starts a frame
+``out_valid``       out   1                              A beat is presented this cycle
+``out_sym``         out   2 x LANES x (10 + 10)          Derotated symbol, signed, within +/-511
+``out_dec``         out   2 x LANES x (5 + 5)            Hard decision, odd level per axis
+``out_phase``       out   2 x LANES x 14                 Phase applied to the symbol, binary angle
+``out_pilot``       out   2 x LANES                      ``in_pilot`` of the same symbol
+``out_frame_start`` out   1                              ``in_frame_start`` of the same beat
+``paddr``           in    12                             APB4 address (byte address)
+``psel``            in    1                              APB4 select
+``penable``         in    1                              APB4 enable
+``pwrite``          in    1                              APB4 write
+``pwdata``          in    32                             APB4 write data
+``pstrb``           in    4                              APB4 write strobes
+``pprot``           in    3                              APB4 protection, ignored
+``prdata``          out   32                             APB4 read data
+``pready``          out   1                              Always 1
+``pslverr``         out   1                              Error response
+``irq``             out   1                              Level interrupt, ``|(STATUS & IRQ_MASK)``
+=================== ===== ============================== =========================================
 
 Flow and latency
 ----------------
@@ -428,48 +427,48 @@ complete with ``pslverr = 1``. Such a write changes nothing, and such a read
 returns 0. Reserved bits read 0 and ignore writes. A write takes effect at
 the end of its access cycle, and a read returns the value at the start of it.
 
-======= =============== ====== ===============================================
-Offset  Register        Access Fields
-======= =============== ====== ===============================================
-0x000   ``ID``          RO     ``0x4C544843``
-0x004   ``BUILD``       RO     [0] ``HAS_ML``, [1] ``HAS_CROSS``,
-                               [2] ``HAS_TRACKER``, [31:16] ``LANES``
-0x008   ``TIMING``      RO     [7:0] ``LATENCY``, [15:8] ``D`` (32)
-0x010   ``CTRL``        RW     [0] ``COMMIT``, [1] ``PRELOAD``,
-                               [8] ``CLEAR_STATS``
-0x014   ``MODE``        RW     [1:0] ``MOD``, [4] ``JOINT``, [8] ``TRK_EN``
-0x018   ``WINDOW``      RW     [7:0] ``N1``, [21:16] ``N2``
-0x01C   ``SLICER``      RW     [13:0] ``SPACING``, [18:16] ``RSHIFT``
-0x020   ``LOOP``        RW     [4:0] ``KI``, [12:8] ``KP``
-0x024   ``PRELOAD``     RW     [15:0] ``PRELOAD``, signed
-0x028   ``LOCK_THR``    RW     [15:0] ``LOCK_THR``
-0x02C   ``VOTE``        RW     [2:0] ``VOTE``
-0x030   ``STATUS``      W1C    [0] ``SLIP``, [1] ``TRK_SAT``,
-                               [2] ``TRK_UNLOCK``, [3] ``CNT_SAT``,
-                               [4] ``PILOT_DENSE``
-0x034   ``IRQ_MASK``    RW     [4:0], 1 enables the status bit onto ``irq``
-0x038   ``VAR_CTRL``    RW     [4:0] ``VAR_LOG2``
-0x040   ``FREQ``        RO     [15:0] ``W`` of the last beat through the NCO,
-                               [16] ``LOCK``
-0x080   ``WEIGHT[i]``   RW     [7:0] signed weight, ``i = 0 .. 31`` at
-                               ``0x080 + 4*i``
-0x100   ``PILOT_SEQ[i]`` RW    [1:0] quadrant, ``i = 0 .. 63`` at ``0x100 + 4*i``
-0x200   ``SLIP_CNT0``   RO     Polarization 0 corrections
-0x204   ``PILOT_CNT0``  RO     Polarization 0 compared pilots
-0x208   ``PILOT_ERR0``  RO     Polarization 0 pilot errors
-0x20C   ``VAR0``        RO     Polarization 0 phase-error sum
-0x220   ``SLIP_CNT1``   RO     Polarization 1, as above
-0x224   ``PILOT_CNT1``  RO
-0x228   ``PILOT_ERR1``  RO
-0x22C   ``VAR1``        RO
-======= =============== ====== ===============================================
+======= ================ ====== ==================================================
+Offset  Register         Access Fields
+======= ================ ====== ==================================================
+0x000   ``ID``           RO     ``0x4C544843``
+0x004   ``BUILD``        RO     [0] ``HAS_ML``, [1] ``HAS_CROSS``,
+                                [2] ``HAS_TRACKER``, [31:16] ``LANES``
+0x008   ``TIMING``       RO     [7:0] ``LATENCY``, [15:8] ``D`` (32)
+0x010   ``CTRL``         RW     [0] ``COMMIT``, [1] ``PRELOAD``,
+                                [8] ``CLEAR_STATS``
+0x014   ``MODE``         RW     [1:0] ``MOD``, [4] ``JOINT``, [8] ``TRK_EN``
+0x018   ``WINDOW``       RW     [7:0] ``N1``, [21:16] ``N2``
+0x01C   ``SLICER``       RW     [13:0] ``SPACING``, [18:16] ``RSHIFT``
+0x020   ``LOOP``         RW     [4:0] ``KI``, [12:8] ``KP``
+0x024   ``PRELOAD``      RW     [15:0] ``PRELOAD``, signed
+0x028   ``LOCK_THR``     RW     [15:0] ``LOCK_THR``
+0x02C   ``VOTE``         RW     [2:0] ``VOTE``
+0x030   ``STATUS``       W1C    [0] ``SLIP``, [1] ``TRK_SAT``,
+                                [2] ``TRK_UNLOCK``, [3] ``CNT_SAT``,
+                                [4] ``PILOT_DENSE``
+0x034   ``IRQ_MASK``     RW     [4:0], 1 enables the status bit onto ``irq``
+0x038   ``VAR_CTRL``     RW     [4:0] ``VAR_LOG2``
+0x040   ``FREQ``         RO     [15:0] ``W`` of the last beat through the NCO,
+                                [16] ``LOCK``
+0x080   ``WEIGHT[i]``    RW     [7:0] signed weight, ``i = 0 .. 31`` at
+                                ``0x080 + 4*i``
+0x100   ``PILOT_SEQ[i]`` RW     [1:0] quadrant, ``i = 0 .. 63`` at ``0x100 + 4*i``
+0x200   ``SLIP_CNT0``    RO     Polarization 0 corrections
+0x204   ``PILOT_CNT0``   RO     Polarization 0 compared pilots
+0x208   ``PILOT_ERR0``   RO     Polarization 0 pilot errors
+0x20C   ``VAR0``         RO     Polarization 0 phase-error sum
+0x220   ``SLIP_CNT1``    RO     Polarization 1, as above
+0x224   ``PILOT_CNT1``   RO
+0x228   ``PILOT_ERR1``   RO
+0x22C   ``VAR1``         RO
+======= ================ ====== ==================================================
 
 Field values, reset values and legal ranges (``NMAX1 = min(255, 2*LANES - 1)``
 and ``NMAX2 = min(63, 2*LANES - 1)``):
 
-================ ======= ===================================================
+================ ======= ========================================================
 Field            Reset   Legal values and meaning
-================ ======= ===================================================
+================ ======= ========================================================
 ``COMMIT``       0       Write 1 to request a commit; reads 1 while pending.
                          Writing 0 has no effect.
 ``PRELOAD``      0       Read-write; travels with the next commit as a
@@ -495,7 +494,7 @@ Field            Reset   Legal values and meaning
 ``VAR_LOG2``     10      0 to 20
 ``WEIGHT[i]``    0       Any
 ``PILOT_SEQ[i]`` 0       Any
-================ ======= ===================================================
+================ ======= ========================================================
 
 (1) The reset values of ``N1`` and ``N2`` are ``min(17, NMAX1)`` and
 ``min(15, NMAX2)``, so they are legal for every ``LANES``.
