@@ -126,7 +126,7 @@ Failing tests stay in the suite and are listed in
 | The build without the ML stage misses the 1-LSB invariant | worst 538 LSB (16QAM), 100 LSB rms; stage 1 alone carries the window bias of the non-diagonal rings. The test's reference for this build is open |
 | Full-size synthesis and timing (`make synth`) | not built yet; only the one-lane blocks above were synthesized, without placement or buffering |
 | Shipped builds without an option are tested at `LANES = 4` only | the `LANES = 128` compile of each takes 10 to 25 minutes |
-| CI takes far longer than its ten-minute aim | a run of `.ci/run` on a clean clone took 35 minutes on 8 cores; each `LANES = 128` testbench compile takes 10 to 25 minutes, and the Verilator lint of each build about 2 minutes |
+| CI takes far longer than its ten-minute aim | runs of `.ci/run` on a clean clone took 35 to 37 minutes on 8 cores; each `LANES = 128` testbench compile takes 10 to 25 minutes, and the Verilator lint of each build about 2 minutes |
 | Lock indication after enabling the tracker | the 32 zero slopes of the queue count as in band, so `LOCK` can rise 64 beats after the loop is enabled, before a real slope arrives; this follows the specification |
 | Default `LOCK_THR` | 2048 is below the slope noise of 16QAM at `LANES = 16` and N1 = 31, so the tracker tests program 30000 |
 | Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the tests start 0.1% beyond the specified range |
