@@ -41,9 +41,11 @@ module lth_freq_tracker #(
   localparam int SUM_W = ((STEP_W > INTEG_W) ? STEP_W : INTEG_W) + 2;
   localparam int LOG2_LANES = $clog2(LANES);
   localparam int QUEUE_PTR_W = $clog2(TRK_DELAY);
-  localparam int LOCK_FULL = 64;
-  localparam int LOCK_BIT = $clog2(LOCK_FULL);
-  localparam int LOCK_COUNT_W = LOCK_BIT + 1;
+  localparam int LOCK_BLOCK = 256;
+  localparam int LOCK_SHIFT = $clog2(LOCK_BLOCK);
+  localparam int LOCK_COUNT_W = LOCK_SHIFT;
+  localparam int LOCK_SUM_W = SLOPE_W + LOCK_SHIFT;
+  localparam int LOCK_BOUND_W = LOCK_SUM_W + 2;
 
   localparam int SPLIT_W = SUM_W / 2;
   localparam int FREQ_TOP_W = SUM_W - FRAC_W - FREQ_W + 1;
@@ -91,6 +93,7 @@ module lth_freq_tracker #(
   /* verilator lint_off UNUSEDSIGNAL */  // read only by the bound checker
   logic queue_push;
   logic [LOCK_COUNT_W-1:0] lock_count;
+  logic signed [LOCK_SUM_W-1:0] lock_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
   if (HAS_TRACKER) begin : g_tracker
@@ -159,9 +162,11 @@ module lth_freq_tracker #(
     logic [QUEUE_PTR_W-1:0] queue_read_next;
     logic queue_primed;
     logic queue_primed_next;
+    logic queue_measured;
+    logic queue_measured_next;
+    logic queue_head_measured;
     logic queue_read_last;
     logic signed [SLOPE_W-1:0] queue_head;
-    logic [SLOPE_W-1:0] queue_head_magnitude;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -179,17 +184,23 @@ module lth_freq_tracker #(
 
     // The first D pops return the preloaded zeros. Slope n sits in entry
     // n mod D, and beat k reads entry k mod D, which is the slope of k - D.
-    assign queue_read_last   = &queue_read_ptr;
-    assign queue_read_next   = queue_read_ptr + QUEUE_PTR_W'(ingress_tracker_valid_s1);
+    assign queue_read_last = &queue_read_ptr;
+    assign queue_read_next = queue_read_ptr + QUEUE_PTR_W'(ingress_tracker_valid_s1);
     assign queue_primed_next = queue_primed | (ingress_tracker_valid_s1 & queue_read_last);
+
+    // Beat D pops the slope of beat 0, which has no predecessor, so only pops
+    // from beat D + 1 on carry a measurement
+    assign queue_measured_next = queue_measured | (ingress_tracker_valid_s1 & queue_primed);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         queue_read_ptr <= '0;
         queue_primed   <= 1'b0;
+        queue_measured <= 1'b0;
       end else if (ingress_tracker_valid_s1) begin
         queue_read_ptr <= queue_read_next;
         queue_primed   <= queue_primed_next;
+        queue_measured <= queue_measured_next;
       end
     end
 
@@ -203,13 +214,13 @@ module lth_freq_tracker #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         queue_head <= '0;
-        queue_head_magnitude <= '0;
+        queue_head_measured <= 1'b0;
       end else if (queue_primed_next) begin
         queue_head <= $signed(queue_next);
-        queue_head_magnitude <= queue_next[SLOPE_W-1] ? -queue_next : queue_next;
+        queue_head_measured <= queue_measured_next;
       end else begin
         queue_head <= '0;
-        queue_head_magnitude <= '0;
+        queue_head_measured <= 1'b0;
       end
     end
 
@@ -295,24 +306,54 @@ module lth_freq_tracker #(
 
     assign beat_sat  = !beat_preload & (integ_high | integ_low | freq_loop.clamped);
 
-    // Lock counter
-    logic delta_in_band;
+    // Lock detector
+    // The block average |sum >>> 8| <= LOCK_THR is the same as
+    // -256 * LOCK_THR <= sum < 256 * (LOCK_THR + 1). We test both bounds on
+    // the sum that includes this beat's slope, each as one carry-save level
+    // and one add, so the decision fits beside the running-sum add.
+    logic lock_enable;
+    logic lock_step;
+    logic lock_block_end;
+    logic signed [LOCK_SUM_W-1:0] lock_sum_next;
     logic [LOCK_COUNT_W-1:0] lock_count_next;
+    logic signed [LOCK_BOUND_W-1:0] lock_low_bound;
+    logic signed [LOCK_BOUND_W-1:0] lock_high_bound;
+    logic signed [LOCK_BOUND_W-1:0] lock_low_margin;
+    logic signed [LOCK_BOUND_W-1:0] lock_high_margin;
+    logic lock_in_band;
+    logic lock;
+    logic lock_next;
     logic beat_unlock;
 
-    assign delta_in_band = queue_head_magnitude <= SLOPE_W'(regs_all_cfg.lock_thr);
+    assign lock_enable = regs_all_cfg.trk_en & !beat_preload;
+    assign lock_step = lock_enable & queue_head_measured;
+    assign lock_block_end = lock_step & (&lock_count);
+
+    assign lock_low_bound = LOCK_BOUND_W'($signed({1'b0, regs_all_cfg.lock_thr, LOCK_SHIFT'(0)}));
+    assign lock_high_bound = lock_low_bound + LOCK_BOUND_W'(LOCK_BLOCK);
+    assign lock_low_margin = LOCK_BOUND_W'(lock_sum) + LOCK_BOUND_W'(queue_head) + lock_low_bound;
+    assign lock_high_margin = LOCK_BOUND_W'(lock_sum) + LOCK_BOUND_W'(queue_head) - lock_high_bound;
+    assign lock_in_band = !lock_low_margin[LOCK_BOUND_W-1] & lock_high_margin[LOCK_BOUND_W-1];
 
     always_comb begin
-      if (beat_preload || !regs_all_cfg.trk_en || !delta_in_band) begin
+      lock_sum_next = lock_sum;
+      lock_count_next = lock_count;
+      lock_next = lock;
+      if (!lock_enable || lock_block_end) begin
+        lock_sum_next   = '0;
         lock_count_next = '0;
-      end else if (lock_count[LOCK_BIT]) begin
-        lock_count_next = lock_count;
-      end else begin
+      end else if (lock_step) begin
+        lock_sum_next   = lock_sum + LOCK_SUM_W'(queue_head);
         lock_count_next = lock_count + 1'b1;
+      end
+      if (!lock_enable) begin
+        lock_next = 1'b0;
+      end else if (lock_block_end) begin
+        lock_next = lock_in_band;
       end
     end
 
-    assign beat_unlock = lock_count[LOCK_BIT] & !lock_count_next[LOCK_BIT];
+    assign beat_unlock = lock & !lock_next;
 
     // Loop state and NCO words, cycle 2
     logic signed [FREQ_W-1:0] freq;
@@ -329,12 +370,16 @@ module lth_freq_tracker #(
         integ <= '0;
         freq <= '0;
         base <= '0;
+        lock_sum <= '0;
         lock_count <= '0;
+        lock <= 1'b0;
       end else if (ingress_tracker_valid_s1) begin
         integ <= integ_next;
         freq <= freq_next;
         base <= base + base_step;
+        lock_sum <= lock_sum_next;
         lock_count <= lock_count_next;
+        lock <= lock_next;
       end
     end
 
@@ -355,7 +400,7 @@ module lth_freq_tracker #(
     assign tracker_stage1_nco_s2.freq = freq;
     assign tracker_ingress_nco_s2 = tracker_stage1_nco_s2;
     assign tracker_regs_freq_s2 = $unsigned(freq);
-    assign tracker_regs_lock_s2 = lock_count[LOCK_BIT];
+    assign tracker_regs_lock_s2 = lock;
     assign tracker_regs_sat_s2 = sat_s2;
     assign tracker_regs_unlock_s2 = unlock_s2;
 
@@ -373,6 +418,7 @@ module lth_freq_tracker #(
 
     assign queue_push = 1'b0;
     assign lock_count = '0;
+    assign lock_sum = '0;
     assign tracker_stage1_valid_s2 = valid_s2;
     assign tracker_stage1_nco_s2 = '0;
     assign tracker_ingress_nco_s2 = '0;

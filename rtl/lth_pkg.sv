@@ -161,7 +161,7 @@ package lth_pkg;
     ki: 5'd10,
     kp: 5'd0,
     preload: '0,
-    lock_thr: 16'd2048,
+    lock_thr: 16'd30000,
     vote: 3'd2,
     weights: '0,
     pilot_seq: '0

@@ -4,7 +4,8 @@ module lth_freq_tracker_checker
 #(
     parameter int LANES = 128,
     parameter bit HAS_TRACKER = 1'b1,
-    parameter int LOCK_COUNT_W = 7
+    parameter int LOCK_COUNT_W = 8,
+    parameter int LOCK_SUM_W = 29
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,10 +22,10 @@ module lth_freq_tracker_checker
     input logic tracker_regs_sat_s2,
     input logic tracker_regs_unlock_s2,
     input logic queue_push,
-    input logic [LOCK_COUNT_W-1:0] lock_count
+    input logic [LOCK_COUNT_W-1:0] lock_count,
+    input logic signed [LOCK_SUM_W-1:0] lock_sum
 );
 
-  localparam logic [LOCK_COUNT_W-1:0] LOCK_FULL = 64;
   localparam logic [4:0] KI_MIN = 5'($unsigned($clog2(LANES) + 3));
   localparam logic [4:0] KP_MIN = 5'($unsigned(($clog2(LANES) > 3) ? $clog2(LANES) - 2 : 1));
   localparam logic [4:0] GAIN_MAX = 24;
@@ -103,10 +104,36 @@ module lth_freq_tracker_checker
       tracker_regs_lock_s2
   ) && !tracker_regs_lock_s2);
 
-  // Lock counter
-  assert property (@(posedge clk) disable iff (in_reset) lock_count <= LOCK_FULL);
+  // Lock detector
+  // The running block sum and its count restart together, and both stay
+  // at zero while the loop is off
+  assert property (@(posedge clk) disable iff (in_reset) lock_count == '0 |-> lock_sum == '0);
   assert property (@(posedge clk) disable iff (in_reset)
-      tracker_regs_lock_s2 == (lock_count == LOCK_FULL));
+      beat_s1 && !regs_all_cfg.trk_en |=> lock_count == '0 && !tracker_regs_lock_s2);
+  assert property (@(posedge clk) disable iff (in_reset)
+      marked_s1 && regs_all_cfg.preload_req |=> lock_count == '0 && !tracker_regs_lock_s2);
+
+  // Lock moves only at the end of a block or when the loop is cleared
+  assert property (@(posedge clk) disable iff (in_reset)
+      beat_s1 && regs_all_cfg.trk_en && !(marked_s1 && regs_all_cfg.preload_req)
+          && !(&lock_count) |=> $stable(
+      tracker_regs_lock_s2
+  ));
+
+  // No slope is measured in the first D + 1 beats after reset
+  if (HAS_TRACKER) begin : g_first_block
+    longint unsigned beats;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        beats <= 0;
+      end else if (beat_s1) begin
+        beats <= beats + 1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (in_reset) beats <= DEPTH + 1 |-> lock_count == '0);
+  end
 
   // The tracker reads the active configuration without a copy, so it may
   // only change in cycle 1 of a marked beat
@@ -155,7 +182,8 @@ endmodule
 bind lth_freq_tracker lth_freq_tracker_checker #(
     .LANES(LANES),
     .HAS_TRACKER(HAS_TRACKER),
-    .LOCK_COUNT_W(LOCK_COUNT_W)
+    .LOCK_COUNT_W(LOCK_COUNT_W),
+    .LOCK_SUM_W(LOCK_SUM_W)
 ) u_lth_freq_tracker_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -170,5 +198,6 @@ bind lth_freq_tracker lth_freq_tracker_checker #(
     .tracker_regs_sat_s2(tracker_regs_sat_s2),
     .tracker_regs_unlock_s2(tracker_regs_unlock_s2),
     .queue_push(queue_push),
-    .lock_count(lock_count)
+    .lock_count(lock_count),
+    .lock_sum(lock_sum)
 );
