@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who saw only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second reading of the
-plan added three more cases (S1 to S3). The table keeps each failing case,
+plan added three more cases (S1 to S3), and a later change of the lock
+detector added S4. The table keeps each failing case,
 its severity, the fix, and the test or run that covers it. A row whose check
 does not exist yet, or does not pass, says so and is in the known-issues list
 of the README.
@@ -166,3 +167,18 @@ folder in ``dv/unit``.
      - ``slip`` unit test (reset in mid-traffic with pilots before the first
        frame start, bit-exact); ``top:reset``; model self-test ``slip
        corrector``.
+   * - S4
+     - The lock counter took the 32 zero entries that fill the slope queue
+       after reset as in band, so ``LOCK`` rose 64 beats after the loop was
+       enabled with no measurement behind it. It also judged single slopes:
+       at ``LANES = 128`` and a linewidth of 1e-4 the per-beat slope has a
+       standard deviation near 80,000, beyond any 16-bit ``LOCK_THR``, so a
+       run of 64 in-band beats never came.
+     - medium
+     - Only measured slopes (from beat 1 on) count. The detector averages
+       them over blocks of 256 beats and compares the average with
+       ``LOCK_THR``, whose reset value of 30000 is derived in the
+       specification from the slope noise.
+     - ``top:trk_lock80`` (loop enabled at +80 MHz with the reset
+       ``LOCK_THR``, ``LOCK`` low until pull-in); ``tracker`` unit test;
+       model self-test.
