@@ -364,13 +364,11 @@ void Model::tracker(Beat& b) {
 
   const Config& c = *b.cfg;
   const i64 slope = delta(b.index - kDelay);
-  const bool was_locked = lock_count_ == 64;
   i64 w;
 
   if (b.preload) {
     integrator_ = i64{c.preload} * 65536;
     w = c.preload;
-    lock_count_ = 0;
   } else {
     if (c.trk_en) {
       const i64 next = integrator_ + asr(slope * 65536, c.ki);
@@ -382,14 +380,23 @@ void Model::tracker(Beat& b) {
     const i64 raw = asr(integrator_ + p, 16);
     w = clamp64(raw, INT16_MIN, INT16_MAX);
     if (w != raw) status_ |= 1u << kTrkSat;
-
-    if (c.trk_en && std::llabs(slope) <= c.lock_thr)
-      lock_count_ = std::min(64, lock_count_ + 1);
-    else
-      lock_count_ = 0;
   }
 
-  if (was_locked && lock_count_ != 64) status_ |= 1u << kTrkUnlock;
+  // lock detector over blocks of measured slopes
+  const bool was_locked = lock_;
+  if (!c.trk_en || b.preload) {
+    lock_sum_ = 0;
+    lock_count_ = 0;
+    lock_ = false;
+  } else if (b.index - kDelay >= 1) {
+    lock_sum_ += slope;
+    if (++lock_count_ == kLockBlock) {
+      lock_ = std::llabs(asr(lock_sum_, 8)) <= c.lock_thr;
+      lock_sum_ = 0;
+      lock_count_ = 0;
+    }
+  }
+  if (was_locked && !lock_) status_ |= 1u << kTrkUnlock;
 
   b.base = next_base_;
   b.w = w;
@@ -740,7 +747,7 @@ bool Model::pop(Output& out) {
 void Model::regs(int* out) const {
   for (int i = 0; i < 16; ++i) out[i] = 0;
   out[0] = static_cast<int>(last_w_);
-  out[1] = has_tracker_ && lock_count_ == 64;
+  out[1] = has_tracker_ && lock_;
   out[2] = static_cast<int>(status_);
   for (int p = 0; p < kPols; ++p) {
     out[3 + 4 * p] = static_cast<int>(stats_[p].slip_cnt);

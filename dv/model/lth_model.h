@@ -14,6 +14,7 @@ using cplx = std::complex<double>;
 
 constexpr int kPols = 2;
 constexpr int kDelay = 32;
+constexpr int kLockBlock = 256;
 constexpr int kWeights = 32;
 constexpr int kPilotSeq = 64;
 constexpr int kConfigWords = 13 + kWeights + kPilotSeq;
@@ -80,7 +81,7 @@ struct Config {
   int ki = 10;
   int kp = 0;
   int preload = 0;
-  int lock_thr = 2048;
+  int lock_thr = 30000;
   int vote = 2;
   int weight[kWeights] = {};
   int pilot_seq[kPilotSeq] = {};
@@ -206,7 +207,9 @@ class Model {
   i64 integrator_ = 0;
   i64 next_base_ = 0;
   i64 last_w_ = 0;
+  i64 lock_sum_ = 0;
   int lock_count_ = 0;
+  bool lock_ = false;
 
   Unwrapper unwrap_[kPols];
   UnwrapperReal unwrap_real_[kPols];

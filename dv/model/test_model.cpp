@@ -63,7 +63,7 @@ struct Settings {
   int ki = 10;
   int kp = 0;
   int preload = 0;
-  int lock_thr = 2048;
+  int lock_thr = 30000;
   int vote = 2;
   int weight[kWeights] = {};
   int pilot_seq[kPilotSeq] = {};
@@ -736,7 +736,7 @@ void test_tracker() {
   t.expect(locked_at_end, "not locked");
   t.expect((regs[2] & ((1 << kTrkSat) | (1 << kTrkUnlock))) == 0, "status %#x", regs[2]);
 
-  // a preload drops the lock, which then returns after 64 quiet beats
+  // a preload drops the lock, which returns when the next 256 slopes are in
   std::vector<int> sym, pilot;
   int frame_start = 0;
   Output out;
@@ -744,7 +744,7 @@ void test_tracker() {
   s.preload = offset;
   model.config(s.words().data());
   s.preload_request = 0;
-  for (long b = beats; b < beats + 65; ++b) {
+  for (long b = beats; b < beats + kLockBlock + 8; ++b) {
     tx.beat(b, sym, pilot, frame_start);
     model.push(sym.data(), pilot.data(), false);
     while (model.pop(out)) {
@@ -754,7 +754,7 @@ void test_tracker() {
       t.expect(regs[0] == offset && regs[1] == 0, "preload beat: W %d lock %d", regs[0], regs[1]);
       t.expect((regs[2] & (1 << kTrkUnlock)) != 0, "no unlock event");
     } else {
-      t.expect(regs[1] == (b >= beats + 64), "beat %ld after preload: lock %d", b - beats, regs[1]);
+      t.expect(regs[1] == (b >= beats + kLockBlock), "beat %ld after preload: lock %d", b - beats, regs[1]);
     }
   }
   t.expect(disagree == 0, "%ld decisions differ", disagree);
@@ -836,10 +836,10 @@ void test_preload() {
   }
 }
 
-// Lock counter on a silent input, where every slope is exactly 0
+// Lock detector on a silent input, where every slope is exactly 0
 
-void test_lock_boundary() {
-  Case t("lock counter at LOCK_THR = 0");
+void test_lock_silent() {
+  Case t("lock detector on a silent input");
   const int lanes = 4;
   for (int enable = 0; enable < 2; ++enable) {
     Model model(lanes, true, true, true);
@@ -851,14 +851,142 @@ void test_lock_boundary() {
     model.config(s.words().data());
     std::vector<int> sym(4 * lanes, 0), pilot(2 * lanes, 0);
     int regs[16];
-    for (int b = 0; b < 70; ++b) {
+
+    // beats 0 .. D pop unmeasured slopes, so the first block ends at D + 256
+    for (int b = 0; b < 600; ++b) {
       model.push(sym.data(), pilot.data(), false);
       model.regs(regs);
-      const int want = enable && b >= 63;
-      t.expect(regs[1] == want && regs[0] == 0, "TRK_EN %d beat %d: lock %d W %d", enable, b,
-               regs[1], regs[0]);
+      const int want = enable && b >= kDelay + kLockBlock;
+      t.expect(regs[1] == want && regs[0] == 0 && regs[2] == 0, "TRK_EN %d beat %d: lock %d W %d status %#x",
+               enable, b, regs[1], regs[0], regs[2]);
     }
   }
+}
+
+// Lock rule written out again from the specification, beat by beat
+struct LockReference {
+  i64 sum = 0;
+  int count = 0;
+  bool lock = false;
+
+  // returns true when the beat takes LOCK from 1 to 0
+  bool beat(i64 k, bool trk_en, bool preload, i64 popped, int threshold) {
+    const bool before = lock;
+    if (!trk_en || preload) {
+      sum = 0;
+      count = 0;
+      lock = false;
+    } else if (k - 32 >= 1) {
+      sum += popped;
+      if (++count == 256) {
+        const i64 average = sum >= 0 ? sum / 256 : -((-sum + 255) / 256);
+        lock = (average < 0 ? -average : average) <= threshold;
+        sum = 0;
+        count = 0;
+      }
+    }
+    return before && !lock;
+  }
+};
+
+// Lock detector on a clean negative offset with W held, thresholds set from the block sums
+
+void test_lock_blocks() {
+  Case t("lock detector blocks, threshold, preload and TRK_EN");
+  const int lanes = 16;
+  Model model(lanes, true, true, true);
+  Settings s;
+  s.spacing = 960;
+  s.trk_en = 1;
+  s.ki = 24;
+  s.kp = 0;
+  s.lock_thr = 65535;
+  s.weight[8] = -100;
+  s.weight[26] = -100;
+  model.config(s.words().data());
+
+  Transmitter tx;
+  tx.lanes = lanes;
+  tx.scale = s.spacing / 16.0;
+  tx.phase = -0.3;
+  tx.step = 2.0 * kPi * -300.0 / 16777216.0;
+
+  LockReference ref;
+  std::vector<int> sym, pilot;
+  int frame_start = 0;
+  int regs[16];
+  Output out;
+  long unlocks = 0, boundary_checks = 0;
+  bool floor_seen = false;
+
+  // Block sum of the slopes popped by beats first .. first + 255
+  auto block_sum = [&](long first) {
+    i64 sum = 0;
+    for (long k = first; k < first + kLockBlock; ++k) sum += model.delta(k - kDelay);
+    return sum;
+  };
+  auto floor_average = [](i64 sum) { return sum >= 0 ? sum / 256 : -((-sum + 255) / 256); };
+
+  for (long b = 0; b < 1800; ++b) {
+    bool commit = false;
+    s.preload_request = 0;
+
+    // Block 1 ends at beat 288 with LOCK_THR exactly |sum >>> 8|, block 2 at 544 one below
+    if (b == 280 || b == 536) {
+      const i64 sum = block_sum(b == 280 ? kDelay + 1 : kDelay + 1 + kLockBlock);
+      const i64 average = floor_average(sum);
+      t.expect(sum < 0, "block sum %lld not negative", (long long)sum);
+      floor_seen |= sum % 256 != 0;
+      const i64 magnitude = average < 0 ? -average : average;
+      s.lock_thr = static_cast<int>(b == 280 ? magnitude : magnitude - 1);
+      commit = true;
+    }
+    if (b == 792) {
+      s.lock_thr = 65535;
+      commit = true;
+    }
+    if (b == 900) {
+      s.preload_request = 1;
+      s.preload = -1;
+      commit = true;
+    }
+    if (b == 1300 || b == 1400) {
+      s.trk_en = b == 1400;
+      commit = true;
+    }
+    if (commit) model.config(s.words().data());
+
+    tx.beat(b, sym, pilot, frame_start);
+    model.push(sym.data(), pilot.data(), false);
+    while (model.pop(out)) {
+    }
+    model.regs(regs);
+    const bool unlock = ref.beat(b, s.trk_en, s.preload_request, model.delta(b - kDelay), s.lock_thr);
+    unlocks += unlock;
+    t.expect(regs[1] == ref.lock, "beat %ld: lock %d expected %d", b, regs[1], ref.lock);
+    t.expect(((regs[2] >> kTrkUnlock) & 1) == unlock, "beat %ld: TRK_UNLOCK %d expected %d", b,
+             (regs[2] >> kTrkUnlock) & 1, unlock);
+    model.clear_status(1 << kTrkUnlock);
+
+    // hand-placed expectations at the boundaries
+    struct Mark {
+      long beat;
+      int lock;
+    };
+    static const Mark marks[] = {{287, 0}, {288, 1},  {543, 1},  {544, 0},  {799, 0},   {800, 1},
+                                 {899, 1}, {900, 0},  {1155, 0}, {1156, 1}, {1299, 1},  {1300, 0},
+                                 {1399, 0}, {1654, 0}, {1655, 1}};
+    for (const Mark& m : marks)
+      if (m.beat == b) {
+        ++boundary_checks;
+        t.expect(regs[1] == m.lock, "beat %ld: lock %d, the rule gives %d", b, regs[1], m.lock);
+      }
+    if (b == 544 || b == 900 || b == 1300)
+      t.expect(unlock, "beat %ld: no TRK_UNLOCK", b);
+  }
+  t.expect(unlocks == 3, "%ld unlock events, expected 3", unlocks);
+  t.expect(boundary_checks == 15, "%ld boundary checks", boundary_checks);
+  t.expect(floor_seen, "no block sum off a multiple of 256, floor not exercised");
 }
 
 // Build without the tracker ignores TRK_EN and the preload
@@ -997,7 +1125,8 @@ int main() {
   test_pilot_dense();
   test_tracker();
   test_preload();
-  test_lock_boundary();
+  test_lock_silent();
+  test_lock_blocks();
   test_no_tracker();
   test_var();
   test_weights();
