@@ -85,6 +85,7 @@ struct Transmitter {
   double phase = 0.0;
   double step = 0.0;  // radians per symbol
   double snr_db = 1000.0;
+  double linewidth = 0.0;  // laser linewidth times the symbol period
   std::vector<int> pilot_lanes;
   std::vector<int> extra_pilot_lanes;  // only in the frame-start beat
   long frame_start_beat = -1;
@@ -95,6 +96,8 @@ struct Transmitter {
   std::vector<std::vector<int>> levels;
   long pilot_index[kPols] = {0, 0};
   bool frame_seen = false;
+  double walk = 0.0;
+  std::vector<double> walk_of_lane;
 
   void qam_point(int& a, int& b) {
     const int lmax = mod_lmax(mod);
@@ -134,6 +137,14 @@ struct Transmitter {
     const double sigma = std::sqrt(es / std::pow(10.0, snr_db / 10.0) / 2.0);
     std::normal_distribution<double> noise(0.0, 1.0);
 
+    // Both polarizations share one laser, so they see the same random walk
+    walk_of_lane.assign(static_cast<size_t>(lanes), 0.0);
+    if (linewidth > 0.0)
+      for (int i = 0; i < lanes; ++i) {
+        walk += std::sqrt(2.0 * kPi * linewidth) * noise(rng);
+        walk_of_lane[static_cast<size_t>(i)] = walk;
+      }
+
     for (int p = 0; p < kPols; ++p)
       for (int i = 0; i < lanes; ++i) {
         const size_t at = static_cast<size_t>(p * lanes + i);
@@ -158,7 +169,8 @@ struct Transmitter {
 
         const double k = double(index * lanes + i);
         const std::complex<double> x =
-            std::complex<double>(a * scale, b * scale) * std::polar(1.0, phase + step * k) +
+            std::complex<double>(a * scale, b * scale) *
+                std::polar(1.0, phase + step * k + walk_of_lane[static_cast<size_t>(i)]) +
             std::complex<double>(sigma * noise(rng), sigma * noise(rng));
         sym[2 * at] = static_cast<int>(std::clamp(std::lround(x.real()), -512L, 511L));
         sym[2 * at + 1] = static_cast<int>(std::clamp(std::lround(x.imag()), -512L, 511L));
@@ -989,6 +1001,92 @@ void test_lock_blocks() {
   t.expect(floor_seen, "no block sum off a multiple of 256, floor not exercised");
 }
 
+// Block averages of the slope at the operating points, loop closed at zero offset
+
+void test_slope_noise() {
+  Case t("slope noise at the operating points against LOCK_THR");
+  struct Point {
+    int mod;
+    double snr_db, linewidth;
+    int n1, spacing;
+  };
+  const Point points[] = {{0, 18.4, 1.0e-4, 17, 1600},
+                          {1, 20.8, 2.3e-5, 61, 1120},
+                          {2, 24.5, 1.3e-5, 51, 960},
+                          {3, 26.6, 1.7e-6, 221, 640}};
+  const int lanes = 128;
+  const int threshold = Config().lock_thr;
+  const long skipped = 1;
+  const long blocks = 32;
+  const long beats = kDelay + 1 + (skipped + blocks) * kLockBlock;
+
+  for (const Point& pt : points) {
+    Model model(lanes, true, true, true);
+    Settings s;
+    s.mod = pt.mod;
+    s.spacing = pt.spacing;
+    s.rshift = 5;
+    s.n1 = pt.n1;
+    s.trk_en = 1;
+    s.ki = 11;
+    s.kp = 7;
+    fill_weights(s, pt.mod, pt.snr_db);
+    model.config(s.words().data());
+
+    Transmitter tx;
+    tx.lanes = lanes;
+    tx.mod = pt.mod;
+    tx.scale = pt.spacing / 16.0;
+    tx.snr_db = pt.snr_db;
+    tx.linewidth = pt.linewidth;
+    tx.rng.seed(4242 + static_cast<unsigned>(pt.mod));
+
+    std::vector<int> sym, pilot;
+    int frame_start = 0;
+    int regs[16];
+    Output out;
+    std::vector<i64> averages;
+    long lock_mismatch = 0;
+    for (long b = 0; b < beats; ++b) {
+      tx.beat(b, sym, pilot, frame_start);
+      model.push(sym.data(), pilot.data(), false);
+      while (model.pop(out)) {
+      }
+
+      // block ends where the detector evaluates, from the slopes the model measured
+      const long measured = b - kDelay;
+      if (measured >= 1 && measured % kLockBlock == 0) {
+        i64 sum = 0;
+        for (long k = measured - kLockBlock + 1; k <= measured; ++k) sum += model.delta(k);
+        const i64 average = asr(sum, 8);
+        model.regs(regs);
+        lock_mismatch += regs[1] != (std::llabs(average) <= threshold);
+        if (measured / kLockBlock > skipped) averages.push_back(average);
+      }
+    }
+
+    double mean = 0.0, square = 0.0;
+    i64 largest = 0;
+    for (i64 a : averages) {
+      mean += double(a);
+      largest = std::max<i64>(largest, std::llabs(a));
+    }
+    mean /= double(averages.size());
+    for (i64 a : averages) square += (double(a) - mean) * (double(a) - mean);
+    const double deviation = std::sqrt(square / double(averages.size() - 1));
+    std::printf("  %d-QAM %.1f dB linewidth %.1e N1 %d: %zu blocks, mean %.0f, std %.0f, "
+                "largest |sum >>> 8| %lld, LOCK_THR %d\n",
+                16 << pt.mod, pt.snr_db, pt.linewidth, pt.n1, averages.size(), mean, deviation,
+                (long long)largest, threshold);
+    t.expect(averages.size() == static_cast<size_t>(blocks), "%zu blocks", averages.size());
+    t.expect(lock_mismatch == 0, "mod %d: LOCK differs from the block average %ld times", pt.mod,
+             lock_mismatch);
+    t.expect(largest <= threshold, "mod %d: largest block average %lld above LOCK_THR", pt.mod,
+             (long long)largest);
+    t.expect(deviation <= 7000.0, "mod %d: block average std %.0f above 7000", pt.mod, deviation);
+  }
+}
+
 // Build without the tracker ignores TRK_EN and the preload
 
 void test_no_tracker() {
@@ -1127,6 +1225,7 @@ int main() {
   test_preload();
   test_lock_silent();
   test_lock_blocks();
+  test_slope_noise();
   test_no_tracker();
   test_var();
   test_weights();
