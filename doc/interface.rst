@@ -246,10 +246,52 @@ lanes ``J = {0, LANES/4, LANES/2, 3*LANES/4}`` of both polarizations:
 clamp to the signed range of that width. A clamp in step 2 or 3 sets the
 sticky status bit ``TRK_SAT``.
 
-The lock counter counts beats whose ``TRK_EN`` is set and whose
-``|Delta(k - D)| <= LOCK_THR``, up to 64. It returns to 0 on any other beat and
-on a preload. ``LOCK`` is 1 while the counter is 64. A beat that takes
-``LOCK`` from 1 to 0 sets the sticky status bit ``TRK_UNLOCK``.
+The lock detector averages the slopes that the loop uses over blocks of 256
+beats. A slope ``Delta(j)`` is measured when ``j >= 1``, that is when it was
+computed from two accepted beats. ``Delta(0)`` and the 32 zero entries that fill
+the queue after reset are not measured. The detector keeps a signed sum and a
+count, both 0 after reset, and ``LOCK``, also 0 after reset. For each beat ``k``
+in order, with that beat's configuration:
+
+1. If ``TRK_EN`` is 0, or beat ``k`` is the marked beat of a commit that
+   carries a preload request, the sum and the count return to 0 and
+   ``LOCK = 0``.
+2. Otherwise, if ``k - D >= 1``, ``sum = sum + Delta(k - D)`` and
+   ``count = count + 1``. When the count reaches 256, ``LOCK`` becomes 1 if
+   ``|sum >>> 8| <= LOCK_THR`` and 0 if not, and the sum and the count return
+   to 0.
+3. Otherwise the popped slope is not measured, and the sum, the count and
+   ``LOCK`` are unchanged.
+
+A beat that takes ``LOCK`` from 1 to 0 sets the sticky status bit
+``TRK_UNLOCK``. Because ``-2**20 <= Delta < 2**20``, the sum fits in 29 bits,
+signed.
+
+The reset value of ``LOCK_THR`` is chosen for ``LANES = 128``. The block sum
+telescopes to the phase change of the 8 tap lanes over 256 * 128 = 32768
+symbols. With the random walk of step variance ``2*pi*dnu*T`` at the largest
+linewidth of the operating points (1e-4), one lane moves by
+sqrt(32768 * 2*pi * 1e-4) = 4.54 rad rms over a block, which is 189,000 A18
+units, or 1.51e6 for the 8 lanes. The block average ``sum >>> 8`` then has a
+standard deviation of about 5,900, and 30000 is about 5 standard deviations.
+It stands for a residual offset of 30000 / (8 * 128) A18 units per symbol,
+about 6.9 MHz at 61.44 GBaud, well below a loop that has not pulled in (an
+offset of +80 MHz gives a block average of about 350,000). The block average
+of a given offset scales with ``LANES``, so in narrower builds the same value
+stands for a larger offset, 55 MHz at ``LANES = 16``.
+
+With the loop closed at zero offset (``KI = 11``, ``KP = 7``) and 32 blocks per
+point, ``make -C dv/model test`` measures these block averages at
+``LANES = 128``:
+
+=============================== ================== =======================
+Operating point                 Standard deviation Largest ``|sum >>> 8|``
+=============================== ================== =======================
+16QAM, 18.4 dB, 1e-4, N1 17     5249               12914
+32QAM, 20.8 dB, 2.3e-5, N1 61   1909               3276
+64QAM, 24.5 dB, 1.3e-5, N1 51   1318               2867
+128QAM, 26.6 dB, 1.7e-6, N1 221 392                924
+=============================== ================== =======================
 
 Stage 2
 ~~~~~~~
@@ -488,7 +530,7 @@ Field            Reset   Legal values and meaning
 ``KP``           0       0 (no proportional path), or ``max(1, log2(LANES) - 2)``
                          to 24
 ``PRELOAD``      0       Any
-``LOCK_THR``     2048    Any, unsigned
+``LOCK_THR``     30000   Any, unsigned
 ``VOTE``         2       1 to 4
 ``IRQ_MASK``     0       Any
 ``VAR_LOG2``     10      0 to 20
