@@ -281,8 +281,12 @@ Model::Model(int lanes, bool has_ml, bool has_cross, bool has_tracker)
     : lanes_(lanes),
       has_ml_(has_ml),
       has_cross_(has_cross),
-      has_tracker_(has_tracker),
-      active_(std::make_shared<Config>()) {}
+      has_tracker_(has_tracker) {
+  auto c = std::make_shared<Config>();
+  c->n1 = std::min(17, std::min(255, 2 * lanes - 1));
+  c->n2 = std::min(15, std::min(63, 2 * lanes - 1));
+  active_ = c;
+}
 
 void Model::config(const int* cfg) {
   auto c = std::make_shared<Config>();
