@@ -18,6 +18,8 @@ module lth_freq_tracker_tb #(
   localparam int COMMIT_SPACING = 60;
   localparam int MIN_SLOPE_MARGIN = 3;
   localparam int PULL_IN_FREQ = 27340;
+  localparam int LOCK_BLOCK = 256;
+  localparam int LOCK_THR_RESET = 30000;
   localparam longint TURN24 = 64'sd1 << 24;
   localparam longint TURN18 = 64'sd1 << 18;
   localparam longint INTEG_MAX = (64'sd1 <<< 31) - 1;
@@ -93,7 +95,9 @@ module lth_freq_tracker_tb #(
   longint ref_integ;
   int ref_freq;
   int ref_base;
+  longint ref_lock_sum;
   int ref_lock_count;
+  bit ref_lock;
   int ref_delta[MAX_BEATS];
   int ref_delta_known;
   int ref_prev_phase[POLS][TAPS];
@@ -154,6 +158,7 @@ module lth_freq_tracker_tb #(
     cfg.trk_en = trk_en;
     cfg.ki = 5'(ki);
     cfg.kp = 5'(kp);
+    cfg.lock_thr = 16'(LOCK_THR_RESET);
     return cfg;
   endfunction
 
@@ -177,10 +182,10 @@ module lth_freq_tracker_tb #(
     int delta;
     longint proportional;
     longint word;
-    int old_count;
+    bit old_lock;
     exp_base = ref_base;
     exp_sat = 1'b0;
-    old_count = ref_lock_count;
+    old_lock = ref_lock;
     delta = 0;
     if (beat >= D) begin
       if (beat - D >= ref_delta_known) begin
@@ -195,7 +200,6 @@ module lth_freq_tracker_tb #(
     end else if (marked && cfg.preload_req) begin
       ref_integ = longint'($signed(cfg.preload)) * 65536;
       ref_freq = int'($signed(cfg.preload));
-      ref_lock_count = 0;
     end else begin
       if (cfg.trk_en) begin
         ref_integ = ref_integ + ((longint'(delta) * 65536) >>> cfg.ki);
@@ -217,15 +221,27 @@ module lth_freq_tracker_tb #(
         exp_sat = 1'b1;
       end
       ref_freq = int'(word);
-      if (cfg.trk_en && (delta < 0 ? -delta : delta) <= int'(cfg.lock_thr)) begin
-        if (ref_lock_count < 64) ref_lock_count++;
-      end else begin
+    end
+
+    // Lock detector over blocks of measured slopes
+    if (!HAS_TRACKER || !cfg.trk_en || (marked && cfg.preload_req)) begin
+      ref_lock_sum = 0;
+      ref_lock_count = 0;
+      ref_lock = 1'b0;
+    end else if (beat - D >= 1) begin
+      ref_lock_sum += longint'(delta);
+      ref_lock_count++;
+      if (ref_lock_count == LOCK_BLOCK) begin
+        longint average;
+        average = ref_lock_sum >>> 8;
+        ref_lock = (average < 0 ? -average : average) <= longint'(cfg.lock_thr);
+        ref_lock_sum = 0;
         ref_lock_count = 0;
       end
     end
     exp_freq   = ref_freq;
-    exp_lock   = (ref_lock_count == 64);
-    exp_unlock = (old_count == 64) && (ref_lock_count != 64);
+    exp_lock   = ref_lock;
+    exp_unlock = old_lock && !ref_lock;
     ref_base   = modulo(longint'(ref_base) + longint'(LANES) * ref_freq, TURN24);
   endfunction
 
@@ -418,7 +434,9 @@ module lth_freq_tracker_tb #(
     ref_integ = 0;
     ref_freq = 0;
     ref_base = 0;
+    ref_lock_sum = 0;
     ref_lock_count = 0;
+    ref_lock = 1'b0;
     ref_delta_known = 0;
     exp_valid = 1'b0;
     held_base = 0;
@@ -600,21 +618,36 @@ module lth_freq_tracker_tb #(
     end_test();
   endtask
 
+  // The threshold is held low here, at a residual of 16 A24 units per symbol,
+  // so that the step shows in the block average at every LANES.
   task automatic test_unlock();
+    lth_cfg_t cfg;
     int first;
     int step;
     int unlocks;
+    int drop;
+    int first_end;
     start_test("lock_unlock", 5000, 16, 60);
-    run_commit(loop_cfg(1'b1, KI_MIN, KP_MIN), first);
-    run_to(first + 700);
-    if (!obs_lock[first+699]) error("no lock before the step");
+    cfg = loop_cfg(1'b1, KI_MIN, KP_MIN);
+    cfg.lock_thr = 16'(2 * LANES);
+    run_commit(cfg, first);
+    first_end = (first > D ? first : D + 1) + LOCK_BLOCK - 1;
+    run_to(first + 1100);
+    if (!obs_lock[first+1099]) error("no lock before the step");
     plant_freq = 8000;
     step = beats;
-    run_to(step + 900);
-    unlocks = count_events(step, step + 900, 1'b1);
+    run_to(step + 1000);
+    unlocks = count_events(step, step + 1000, 1'b1);
     if (unlocks != 1) error($sformatf("%0d unlock events after the step", unlocks));
-    if (obs_lock[step+D+4]) error("lock held through the step");
-    check_pull_in(step + 700, step + 900, 8000, 3, 0, 0);
+
+    // The lock can only drop at the end of a block
+    drop = -1;
+    for (int beat = step; beat < step + 1000 && drop < 0; beat++) if (!obs_lock[beat]) drop = beat;
+    if (drop < 0) error("lock held through the step");
+    else if ((drop - first_end) % LOCK_BLOCK != 0)
+      error($sformatf("lock dropped at beat %0d, off the block ends", drop));
+    else if (drop > step + D + 2 * LOCK_BLOCK) error($sformatf("lock dropped late, at beat %0d", drop));
+    check_pull_in(step + 800, step + 1000, 8000, 3, 0, 0);
     end_test();
   endtask
 
@@ -648,22 +681,26 @@ module lth_freq_tracker_tb #(
 
   // With KI = 24 and no noise W stays put (at -1 for a negative carrier, as
   // the integrator floors), and a residual that is a multiple of 8 makes
-  // every slope the same. We read it from the reference and put the lock
-  // threshold on it and just below it.
-  // The D preloaded zeros count as in band, so the first lock comes on the
-  // 64th beat after the commit.
+  // every slope the same, so the block average is that slope. We read it from
+  // the reference and put the lock threshold on it and just below it.
+  // Slopes 1 to D pop the queue's zeros and Delta(0), which are not measured,
+  // so the first block ends on beat D + 256 or 255 beats after the commit.
   task automatic test_lock_threshold(string name, int carrier_freq);
     lth_cfg_t cfg;
     int first;
     int second;
     int third;
     int slope;
+    int first_end;
+    int drop;
     start_test(name, carrier_freq, 0, 70);
     cfg = loop_cfg(1'b1, GAIN_MAX, 0);
     cfg.lock_thr = 16'hffff;
     run_commit(cfg, first);
-    run_to(first + 2 * D + 40);
-    if (obs_lock[first+62] || !obs_lock[first+63]) error("lock not taken on the 64th beat in band");
+    first_end = (first > D ? first : D + 1) + LOCK_BLOCK - 1;
+    run_to(first_end + 2 * D);
+    if (obs_lock[first_end-1] || !obs_lock[first_end])
+      error($sformatf("lock not taken at the end of the first block, beat %0d", first_end));
     slope = ref_delta[ref_delta_known-1];
     for (int beat = ref_delta_known - D - 8; beat < ref_delta_known; beat++) begin
       if (ref_delta[beat] != slope)
@@ -674,18 +711,62 @@ module lth_freq_tracker_tb #(
 
     cfg.lock_thr = 16'(slope);
     run_commit(cfg, second);
-    run_to(second + 100);
-    for (int beat = second; beat < second + 100; beat++) begin
+    run_to(second + LOCK_BLOCK + 8);
+    for (int beat = second; beat < second + LOCK_BLOCK + 8; beat++) begin
       if (!obs_lock[beat])
         error($sformatf("no lock at beat %0d with the slope on the threshold", beat));
     end
 
+    // Below the slope the lock drops at the next block end, and only there
     cfg.lock_thr = 16'(slope - 1);
     run_commit(cfg, third);
-    run_to(third + 100);
-    if (!obs_unlock[third]) error("no unlock with the threshold below the slope");
-    for (int beat = third; beat < third + 100; beat++) begin
-      if (obs_lock[beat]) error($sformatf("lock at beat %0d above the threshold", beat));
+    run_to(third + LOCK_BLOCK + 8);
+    drop = first_end + LOCK_BLOCK * ((third - first_end + LOCK_BLOCK - 1) / LOCK_BLOCK);
+    if (count_events(third, third + LOCK_BLOCK + 8, 1'b1) != 1 || !obs_unlock[drop])
+      error($sformatf("no single unlock at beat %0d with the threshold below the slope", drop));
+    for (int beat = third; beat < third + LOCK_BLOCK + 8; beat++) begin
+      if (obs_lock[beat] != (beat < drop)) error($sformatf("lock %0d at beat %0d", obs_lock[beat], beat));
+    end
+    end_test();
+  endtask
+
+  // A block that spans a step of the carrier sums two slopes, so a negative
+  // sum is off a multiple of 256 and its average is floored. We read the sum
+  // from the reference before the block ends and put the threshold on the
+  // floored average, then one below it, where a truncated average would pass.
+  task automatic test_lock_floor();
+    lth_cfg_t cfg;
+    int first;
+    int first_end;
+    int block_end;
+    int taken;
+    longint sum;
+    longint average;
+    start_test("lock_floor", -505, 0, 100);
+    cfg = loop_cfg(1'b1, GAIN_MAX, 0);
+    cfg.lock_thr = 16'hffff;
+    run_commit(cfg, first);
+    first_end = (first > D ? first : D + 1) + LOCK_BLOCK - 1;
+    block_end = first_end + LOCK_BLOCK;
+    for (int round = 0; round < 2; round++) begin
+      run_to(block_end - LOCK_BLOCK + 100 + 40 * round);
+      plant_freq = plant_freq - 3;
+      run_to(block_end - 8);
+      idle(PHASE_DELAY + 4);
+      if (ref_delta_known <= block_end - D) error("slopes of the block not known in time");
+      sum = 0;
+      for (int beat = block_end - LOCK_BLOCK + 1; beat <= block_end; beat++) sum += ref_delta[beat-D];
+      average = sum >>> 8;
+      if (sum >= 0 || sum % 256 == 0) error($sformatf("block sum %0d does not test the floor", sum));
+      cfg.lock_thr = 16'(-average - round);
+      run_commit(cfg, taken);
+      if (taken >= block_end) error("threshold committed after the block end");
+      run_to(block_end + 4);
+      if (obs_lock[block_end] != (round == 0))
+        error($sformatf("sum %0d, LOCK_THR %0d: lock %0d", sum, cfg.lock_thr, obs_lock[block_end]));
+      $display("INFO: %s block sum %0d, LOCK_THR %0d, lock %0d", test_name, sum, cfg.lock_thr,
+               obs_lock[block_end]);
+      block_end += LOCK_BLOCK;
     end
     end_test();
   endtask
@@ -773,8 +854,9 @@ module lth_freq_tracker_tb #(
       test_hold();
       test_unlock();
       test_saturation();
-      test_lock_threshold("lock_threshold_pos", 1000);
-      test_lock_threshold("lock_threshold_neg", -1001);
+      test_lock_threshold("lock_threshold_pos", 504);
+      test_lock_threshold("lock_threshold_neg", -505);
+      test_lock_floor();
       test_reset_mid_traffic();
       test_random(length);
       $display("INFO: %sminimum slope margin %0d cycles from cycle 25 to the pop (at least %0d)",
