@@ -63,7 +63,7 @@ struct Settings {
   int ki = 10;
   int kp = 0;
   int preload = 0;
-  int lock_thr = 2048;
+  int lock_thr = 30000;
   int vote = 2;
   int weight[kWeights] = {};
   int pilot_seq[kPilotSeq] = {};
@@ -85,6 +85,7 @@ struct Transmitter {
   double phase = 0.0;
   double step = 0.0;  // radians per symbol
   double snr_db = 1000.0;
+  double linewidth = 0.0;  // laser linewidth times the symbol period
   std::vector<int> pilot_lanes;
   std::vector<int> extra_pilot_lanes;  // only in the frame-start beat
   long frame_start_beat = -1;
@@ -95,6 +96,8 @@ struct Transmitter {
   std::vector<std::vector<int>> levels;
   long pilot_index[kPols] = {0, 0};
   bool frame_seen = false;
+  double walk = 0.0;
+  std::vector<double> walk_of_lane;
 
   void qam_point(int& a, int& b) {
     const int lmax = mod_lmax(mod);
@@ -134,6 +137,14 @@ struct Transmitter {
     const double sigma = std::sqrt(es / std::pow(10.0, snr_db / 10.0) / 2.0);
     std::normal_distribution<double> noise(0.0, 1.0);
 
+    // Both polarizations share one laser, so they see the same random walk
+    walk_of_lane.assign(static_cast<size_t>(lanes), 0.0);
+    if (linewidth > 0.0)
+      for (int i = 0; i < lanes; ++i) {
+        walk += std::sqrt(2.0 * kPi * linewidth) * noise(rng);
+        walk_of_lane[static_cast<size_t>(i)] = walk;
+      }
+
     for (int p = 0; p < kPols; ++p)
       for (int i = 0; i < lanes; ++i) {
         const size_t at = static_cast<size_t>(p * lanes + i);
@@ -158,7 +169,8 @@ struct Transmitter {
 
         const double k = double(index * lanes + i);
         const std::complex<double> x =
-            std::complex<double>(a * scale, b * scale) * std::polar(1.0, phase + step * k) +
+            std::complex<double>(a * scale, b * scale) *
+                std::polar(1.0, phase + step * k + walk_of_lane[static_cast<size_t>(i)]) +
             std::complex<double>(sigma * noise(rng), sigma * noise(rng));
         sym[2 * at] = static_cast<int>(std::clamp(std::lround(x.real()), -512L, 511L));
         sym[2 * at + 1] = static_cast<int>(std::clamp(std::lround(x.imag()), -512L, 511L));
@@ -736,7 +748,7 @@ void test_tracker() {
   t.expect(locked_at_end, "not locked");
   t.expect((regs[2] & ((1 << kTrkSat) | (1 << kTrkUnlock))) == 0, "status %#x", regs[2]);
 
-  // a preload drops the lock, which then returns after 64 quiet beats
+  // a preload drops the lock, which returns when the next 256 slopes are in
   std::vector<int> sym, pilot;
   int frame_start = 0;
   Output out;
@@ -744,7 +756,7 @@ void test_tracker() {
   s.preload = offset;
   model.config(s.words().data());
   s.preload_request = 0;
-  for (long b = beats; b < beats + 65; ++b) {
+  for (long b = beats; b < beats + kLockBlock + 8; ++b) {
     tx.beat(b, sym, pilot, frame_start);
     model.push(sym.data(), pilot.data(), false);
     while (model.pop(out)) {
@@ -754,7 +766,7 @@ void test_tracker() {
       t.expect(regs[0] == offset && regs[1] == 0, "preload beat: W %d lock %d", regs[0], regs[1]);
       t.expect((regs[2] & (1 << kTrkUnlock)) != 0, "no unlock event");
     } else {
-      t.expect(regs[1] == (b >= beats + 64), "beat %ld after preload: lock %d", b - beats, regs[1]);
+      t.expect(regs[1] == (b >= beats + kLockBlock), "beat %ld after preload: lock %d", b - beats, regs[1]);
     }
   }
   t.expect(disagree == 0, "%ld decisions differ", disagree);
@@ -836,10 +848,10 @@ void test_preload() {
   }
 }
 
-// Lock counter on a silent input, where every slope is exactly 0
+// Lock detector on a silent input, where every slope is exactly 0
 
-void test_lock_boundary() {
-  Case t("lock counter at LOCK_THR = 0");
+void test_lock_silent() {
+  Case t("lock detector on a silent input");
   const int lanes = 4;
   for (int enable = 0; enable < 2; ++enable) {
     Model model(lanes, true, true, true);
@@ -851,13 +863,227 @@ void test_lock_boundary() {
     model.config(s.words().data());
     std::vector<int> sym(4 * lanes, 0), pilot(2 * lanes, 0);
     int regs[16];
-    for (int b = 0; b < 70; ++b) {
+
+    // beats 0 .. D pop unmeasured slopes, so the first block ends at D + 256
+    for (int b = 0; b < 600; ++b) {
       model.push(sym.data(), pilot.data(), false);
       model.regs(regs);
-      const int want = enable && b >= 63;
-      t.expect(regs[1] == want && regs[0] == 0, "TRK_EN %d beat %d: lock %d W %d", enable, b,
-               regs[1], regs[0]);
+      const int want = enable && b >= kDelay + kLockBlock;
+      t.expect(regs[1] == want && regs[0] == 0 && regs[2] == 0, "TRK_EN %d beat %d: lock %d W %d status %#x",
+               enable, b, regs[1], regs[0], regs[2]);
     }
+  }
+}
+
+// Lock rule written out again from the specification, beat by beat
+struct LockReference {
+  i64 sum = 0;
+  int count = 0;
+  bool lock = false;
+
+  // returns true when the beat takes LOCK from 1 to 0
+  bool beat(i64 k, bool trk_en, bool preload, i64 popped, int threshold) {
+    const bool before = lock;
+    if (!trk_en || preload) {
+      sum = 0;
+      count = 0;
+      lock = false;
+    } else if (k - 32 >= 1) {
+      sum += popped;
+      if (++count == 256) {
+        const i64 average = sum >= 0 ? sum / 256 : -((-sum + 255) / 256);
+        lock = (average < 0 ? -average : average) <= threshold;
+        sum = 0;
+        count = 0;
+      }
+    }
+    return before && !lock;
+  }
+};
+
+// Lock detector on a clean negative offset with W held, thresholds set from the block sums
+
+void test_lock_blocks() {
+  Case t("lock detector blocks, threshold, preload and TRK_EN");
+  const int lanes = 16;
+  Model model(lanes, true, true, true);
+  Settings s;
+  s.spacing = 960;
+  s.trk_en = 1;
+  s.ki = 24;
+  s.kp = 0;
+  s.lock_thr = 65535;
+  s.weight[8] = -100;
+  s.weight[26] = -100;
+  model.config(s.words().data());
+
+  Transmitter tx;
+  tx.lanes = lanes;
+  tx.scale = s.spacing / 16.0;
+  tx.phase = -0.3;
+  tx.step = 2.0 * kPi * -300.0 / 16777216.0;
+
+  LockReference ref;
+  std::vector<int> sym, pilot;
+  int frame_start = 0;
+  int regs[16];
+  Output out;
+  long unlocks = 0, boundary_checks = 0;
+  bool floor_seen = false;
+
+  // Block sum of the slopes popped by beats first .. first + 255
+  auto block_sum = [&](long first) {
+    i64 sum = 0;
+    for (long k = first; k < first + kLockBlock; ++k) sum += model.delta(k - kDelay);
+    return sum;
+  };
+  auto floor_average = [](i64 sum) { return sum >= 0 ? sum / 256 : -((-sum + 255) / 256); };
+
+  for (long b = 0; b < 1800; ++b) {
+    bool commit = false;
+    s.preload_request = 0;
+
+    // Block 1 ends at beat 288 with LOCK_THR exactly |sum >>> 8|, block 2 at 544 one below
+    if (b == 280 || b == 536) {
+      const i64 sum = block_sum(b == 280 ? kDelay + 1 : kDelay + 1 + kLockBlock);
+      const i64 average = floor_average(sum);
+      t.expect(sum < 0, "block sum %lld not negative", (long long)sum);
+      floor_seen |= sum % 256 != 0;
+      const i64 magnitude = average < 0 ? -average : average;
+      s.lock_thr = static_cast<int>(b == 280 ? magnitude : magnitude - 1);
+      commit = true;
+    }
+    if (b == 792) {
+      s.lock_thr = 65535;
+      commit = true;
+    }
+    if (b == 900) {
+      s.preload_request = 1;
+      s.preload = -1;
+      commit = true;
+    }
+    if (b == 1300 || b == 1400) {
+      s.trk_en = b == 1400;
+      commit = true;
+    }
+    if (commit) model.config(s.words().data());
+
+    tx.beat(b, sym, pilot, frame_start);
+    model.push(sym.data(), pilot.data(), false);
+    while (model.pop(out)) {
+    }
+    model.regs(regs);
+    const bool unlock = ref.beat(b, s.trk_en, s.preload_request, model.delta(b - kDelay), s.lock_thr);
+    unlocks += unlock;
+    t.expect(regs[1] == ref.lock, "beat %ld: lock %d expected %d", b, regs[1], ref.lock);
+    t.expect(((regs[2] >> kTrkUnlock) & 1) == unlock, "beat %ld: TRK_UNLOCK %d expected %d", b,
+             (regs[2] >> kTrkUnlock) & 1, unlock);
+    model.clear_status(1 << kTrkUnlock);
+
+    // hand-placed expectations at the boundaries
+    struct Mark {
+      long beat;
+      int lock;
+    };
+    static const Mark marks[] = {{287, 0}, {288, 1},  {543, 1},  {544, 0},  {799, 0},   {800, 1},
+                                 {899, 1}, {900, 0},  {1155, 0}, {1156, 1}, {1299, 1},  {1300, 0},
+                                 {1399, 0}, {1654, 0}, {1655, 1}};
+    for (const Mark& m : marks)
+      if (m.beat == b) {
+        ++boundary_checks;
+        t.expect(regs[1] == m.lock, "beat %ld: lock %d, the rule gives %d", b, regs[1], m.lock);
+      }
+    if (b == 544 || b == 900 || b == 1300)
+      t.expect(unlock, "beat %ld: no TRK_UNLOCK", b);
+  }
+  t.expect(unlocks == 3, "%ld unlock events, expected 3", unlocks);
+  t.expect(boundary_checks == 15, "%ld boundary checks", boundary_checks);
+  t.expect(floor_seen, "no block sum off a multiple of 256, floor not exercised");
+}
+
+// Block averages of the slope at the operating points, loop closed at zero offset
+
+void test_slope_noise() {
+  Case t("slope noise at the operating points against LOCK_THR");
+  struct Point {
+    int mod;
+    double snr_db, linewidth;
+    int n1, spacing;
+  };
+  const Point points[] = {{0, 18.4, 1.0e-4, 17, 1600},
+                          {1, 20.8, 2.3e-5, 61, 1120},
+                          {2, 24.5, 1.3e-5, 51, 960},
+                          {3, 26.6, 1.7e-6, 221, 640}};
+  const int lanes = 128;
+  const int threshold = Config().lock_thr;
+  const long skipped = 1;
+  const long blocks = 32;
+  const long beats = kDelay + 1 + (skipped + blocks) * kLockBlock;
+
+  for (const Point& pt : points) {
+    Model model(lanes, true, true, true);
+    Settings s;
+    s.mod = pt.mod;
+    s.spacing = pt.spacing;
+    s.rshift = 5;
+    s.n1 = pt.n1;
+    s.trk_en = 1;
+    s.ki = 11;
+    s.kp = 7;
+    fill_weights(s, pt.mod, pt.snr_db);
+    model.config(s.words().data());
+
+    Transmitter tx;
+    tx.lanes = lanes;
+    tx.mod = pt.mod;
+    tx.scale = pt.spacing / 16.0;
+    tx.snr_db = pt.snr_db;
+    tx.linewidth = pt.linewidth;
+    tx.rng.seed(4242 + static_cast<unsigned>(pt.mod));
+
+    std::vector<int> sym, pilot;
+    int frame_start = 0;
+    int regs[16];
+    Output out;
+    std::vector<i64> averages;
+    long lock_mismatch = 0;
+    for (long b = 0; b < beats; ++b) {
+      tx.beat(b, sym, pilot, frame_start);
+      model.push(sym.data(), pilot.data(), false);
+      while (model.pop(out)) {
+      }
+
+      // block ends where the detector evaluates, from the slopes the model measured
+      const long measured = b - kDelay;
+      if (measured >= 1 && measured % kLockBlock == 0) {
+        i64 sum = 0;
+        for (long k = measured - kLockBlock + 1; k <= measured; ++k) sum += model.delta(k);
+        const i64 average = asr(sum, 8);
+        model.regs(regs);
+        lock_mismatch += regs[1] != (std::llabs(average) <= threshold);
+        if (measured / kLockBlock > skipped) averages.push_back(average);
+      }
+    }
+
+    double mean = 0.0, square = 0.0;
+    i64 largest = 0;
+    for (i64 a : averages) {
+      mean += double(a);
+      largest = std::max<i64>(largest, std::llabs(a));
+    }
+    mean /= double(averages.size());
+    for (i64 a : averages) square += (double(a) - mean) * (double(a) - mean);
+    const double deviation = std::sqrt(square / double(averages.size() - 1));
+    std::printf("  %d-QAM %.1f dB linewidth %.1e N1 %d: %zu blocks, mean %.0f, std %.0f, "
+                "largest |sum >>> 8| %lld, LOCK_THR %d\n",
+                16 << pt.mod, pt.snr_db, pt.linewidth, pt.n1, averages.size(), mean, deviation,
+                (long long)largest, threshold);
+    t.expect(averages.size() == static_cast<size_t>(blocks), "%zu blocks", averages.size());
+    t.expect(lock_mismatch == 0, "mod %d: LOCK differs from the block average %ld times", pt.mod,
+             lock_mismatch);
+    t.expect(largest <= threshold, "mod %d: largest block average %lld above LOCK_THR", pt.mod,
+             (long long)largest);
+    t.expect(deviation <= 7000.0, "mod %d: block average std %.0f above 7000", pt.mod, deviation);
   }
 }
 
@@ -997,7 +1223,9 @@ int main() {
   test_pilot_dense();
   test_tracker();
   test_preload();
-  test_lock_boundary();
+  test_lock_silent();
+  test_lock_blocks();
+  test_slope_noise();
   test_no_tracker();
   test_var();
   test_weights();
