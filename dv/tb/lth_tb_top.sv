@@ -138,7 +138,7 @@ module lth_tb_top #(
     c.ki = 10;
     c.kp = 0;
     c.preload = 0;
-    c.lock_thr = 2048;
+    c.lock_thr = 30000;
     c.vote = 2;
     for (int i = 0; i < 32; i++) begin
       c.weight[i] = 0;
