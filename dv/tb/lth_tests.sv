@@ -875,7 +875,8 @@ class lth_tests;
   endtask
 
   task automatic tracker_run(real word, real ramp_words, int ki, int kp, bit preload,
-                             int beats, bit check_hold, real tolerance = 1200.0);
+                             int beats, bit check_hold, real tolerance = 1200.0,
+                             bit reset_lock_thr = 1'b0);
     cfg_t c;
     real linewidth;
     int regs[16];
@@ -884,10 +885,15 @@ class lth_tests;
     c = cfg_link(0, link_snr_db);
     c.n1 = min_int(63, NMAX1);
     c.trk_en = 1;
-    // Delta carries the stage-1 noise of eight lanes, about 10000 A18 units rms
-    // at N1 = 31 and 24 dB, so the reset LOCK_THR of 2048 never locks here.
-    c.lock_thr = 30000;
-    void'($value$plusargs("LOCK_THR=%d", c.lock_thr));
+    // With reset_lock_thr the register is never written and keeps its reset
+    // value, so the program starts from the reset image.
+    if (reset_lock_thr) begin
+      programmed = cfg_reset();
+      programmed_valid = 1;
+    end else begin
+      c.lock_thr = 30000;
+      void'($value$plusargs("LOCK_THR=%d", c.lock_thr));
+    end
 
     // The laser random walk alone moves Delta by thousands of A18 units per
     // beat at 100 kHz, far past LOCK_THR, so we keep the carrier clean here.
@@ -915,6 +921,161 @@ class lth_tests;
     end
   endtask
 
+  // Beat-by-beat record of the model's FREQ and LOCK, and completion cycles of
+  // APB transfers, sampled on the falling edge after the monitor has run
+  longint beat_cycle[int];
+  int beat_word[int];
+  bit beat_lock[int];
+  longint transfer_cycle[int];
+  bit watching;
+  bit polling;
+  int freq_ids[$];
+  logic [31:0] freq_values[$];
+
+  task automatic watch();
+    int seen_beats;
+    int seen_transfer;
+    int regs[16];
+    seen_beats = accepted;
+    seen_transfer = apb_done_id;
+    while (watching) begin
+      @(negedge clk);
+      if (accepted != seen_beats) begin
+        if (accepted != seen_beats + 1) fail_text("watcher missed a beat");
+        lth_model_regs(regs);
+        beat_cycle[accepted-1] = cycle;
+        beat_word[accepted-1] = regs[0];
+        beat_lock[accepted-1] = regs[1][0];
+        seen_beats = accepted;
+      end
+      if (apb_done_id != seen_transfer) begin
+        transfer_cycle[apb_done_id] = cycle;
+        seen_transfer = apb_done_id;
+      end
+    end
+  endtask
+
+  // Back-to-back FREQ reads, kept as transfer id and value
+  task automatic poll_freq();
+    logic [31:0] value;
+    bit err;
+    int id;
+    while (polling) begin
+      id = apb_post(0, ADDR_FREQ, 0);
+      apb_wait(id, value, err);
+      if (err) register_fail("FREQ pslverr", -1, 0, 1);
+      freq_ids.push_back(id);
+      freq_values.push_back(value);
+    end
+  endtask
+
+  // Pull-in from +80 MHz (21845 A24 per symbol) with LOCK_THR at its reset
+  // value. The block average of a given offset scales with LANES, so at
+  // LANES = 16 the reset threshold stands for about 15000 A24 units per symbol.
+  // We run the integral path alone at KI_MIN, which pulls in within about 200
+  // beats, before the first block ends. A slower loop would lock during the
+  // pull-in at this width.
+  task automatic test_trk_lock80();
+    localparam real WORD = 21845.0;
+    localparam int TOLERANCE = 1000;
+    localparam int BLOCK = 256;
+    cfg_t c;
+    int commit;
+    int last;
+    int pulled;
+    int first_lock;
+    int first_end;
+    int bound;
+    int beat;
+    int regs[16];
+
+    if (!HAS_TRACKER) fail_text("tracker test needs a build with HAS_TRACKER");
+    link_snr_db = 24.0;
+    c = cfg_link(0, link_snr_db);
+    c.n1 = min_int(63, NMAX1);
+    c.trk_en = 1;
+    c.ki = KI_MIN;
+    c.kp = 0;
+    programmed = cfg_reset();
+    programmed_valid = 1;
+    laser.set_linewidth(0.0);
+    laser.set_offset_a24(WORD);
+
+    watching = 1;
+    polling = 1;
+    fork
+      watch();
+      poll_freq();
+    join_none
+    start_link(c);
+    send_beats(1200);
+    polling = 0;
+    drain();
+    watching = 0;
+    wait_cycles(2);
+    check_stats();
+
+    if (commit_beats.size() != 1) fail_text($sformatf("%0d commits taken", commit_beats.size()));
+    commit = commit_beats[0];
+    last = accepted - 1;
+    if (!beat_cycle.exists(last) || !beat_cycle.exists(0)) fail_text("watcher lost beats");
+
+    // Every FREQ read against the model after the last beat accepted two or
+    // more cycles before the access cycle
+    beat = -1;
+    for (int r = 0; r < freq_ids.size(); r++) begin
+      longint at;
+      if (!transfer_cycle.exists(freq_ids[r])) fail_text("FREQ read without a completion cycle");
+      at = transfer_cycle[freq_ids[r]];
+      while (beat < last && beat_cycle[beat+1] <= at - 2) beat++;
+      if (beat < 0) begin
+        if (freq_values[r] != 0) register_fail("FREQ before the first beat", -1, 0, freq_values[r]);
+      end else begin
+        if ($signed(freq_values[r][15:0]) != beat_word[beat])
+          register_fail($sformatf("FREQ.W after beat %0d", beat), -1, beat_word[beat],
+                        $signed(freq_values[r][15:0]));
+        if (freq_values[r][16] != beat_lock[beat])
+          register_fail($sformatf("FREQ.LOCK after beat %0d", beat), -1, beat_lock[beat],
+                        freq_values[r][16]);
+      end
+    end
+
+    // Pull-in: the first beat from which |W - 21845| stays within TOLERANCE
+    pulled = -1;
+    for (int k = last; k >= commit; k--) begin
+      if (beat_word[k] > int'(WORD) + TOLERANCE || beat_word[k] < int'(WORD) - TOLERANCE) break;
+      pulled = k;
+    end
+    if (pulled < 0) fail_text("W not within the tolerance at the end");
+
+    // First block of measured slopes ends 255 beats after the commit (or after
+    // beat D); the lock must come with the first block made only of slopes
+    // measured after the pull-in, that is by the first block end at or after
+    // pulled + D + 255.
+    first_lock = -1;
+    for (int k = 0; k <= last; k++) begin
+      if (beat_lock[k]) begin
+        first_lock = k;
+        break;
+      end
+    end
+    first_end = ((commit > DELAY_D) ? commit : DELAY_D + 1) + BLOCK - 1;
+    bound = first_end;
+    while (bound < pulled + DELAY_D + BLOCK - 1) bound += BLOCK;
+    $display("trk_lock80: commit at beat %0d, pulled in at %0d, first lock at %0d, bound %0d,",
+             commit, pulled, first_lock, bound, " %0d FREQ reads", freq_ids.size());
+    if (freq_ids.size() < accepted / 4) fail_text($sformatf("only %0d FREQ reads", freq_ids.size()));
+    if (bound > last) fail_text("run too short for the lock bound");
+    if (first_lock < 0) fail("tracker lock", last, -1, -1, 1, 0);
+    if (first_lock < pulled) fail("lock before pull-in", first_lock, -1, -1, pulled, first_lock);
+    if (first_lock > bound) fail("lock late", first_lock, -1, -1, bound, first_lock);
+    for (int k = first_lock; k <= last; k++) begin
+      if (!beat_lock[k]) fail("lock dropped", k, -1, -1, 1, 0);
+    end
+    lth_model_regs(regs);
+    if (regs[2][2]) fail("TRK_UNLOCK", last, -1, -1, 0, 1);
+  endtask
+
   //--------------------------------------------------------------------------
   task automatic run_test();
     plant_init();
@@ -935,7 +1096,8 @@ class lth_tests;
       "trk_pullin_neg": tracker_run(-27340.0, 0.0, KI_MIN + 1, KP_MIN + 2, 0, 1600, 1);
       "trk_ramp": tracker_run(0.0, 13670.0 / (1600.0 * LANES), KI_MIN + 1, KP_MIN + 2, 0, 1600, 0);
       "trk_gain": tracker_run(13670.0, 0.0, KI_MIN, KP_MIN, 0, 1200, 1, 4000.0);
-      "trk_lock50": tracker_run(13670.0, 0.0, KI_MIN + 2, 0, 1, 600, 1);
+      "trk_lock50": tracker_run(13670.0, 0.0, KI_MIN + 2, 0, 1, 600, 1, 1200.0, 1);
+      "trk_lock80": test_trk_lock80();
       default: fail_text({"unknown test ", test_name});
     endcase
   endtask
