@@ -199,7 +199,7 @@ module lth_freq_tracker_tb #(
       ref_freq = 0;
     end else if (marked && cfg.preload_req) begin
       ref_integ = longint'($signed(cfg.preload)) * 65536;
-      ref_freq = int'($signed(cfg.preload));
+      ref_freq  = int'($signed(cfg.preload));
     end else begin
       if (cfg.trk_en) begin
         ref_integ = ref_integ + ((longint'(delta) * 65536) >>> cfg.ki);
@@ -646,7 +646,8 @@ module lth_freq_tracker_tb #(
     if (drop < 0) error("lock held through the step");
     else if ((drop - first_end) % LOCK_BLOCK != 0)
       error($sformatf("lock dropped at beat %0d, off the block ends", drop));
-    else if (drop > step + D + 2 * LOCK_BLOCK) error($sformatf("lock dropped late, at beat %0d", drop));
+    else if (drop > step + D + 2 * LOCK_BLOCK)
+      error($sformatf("lock dropped late, at beat %0d", drop));
     check_pull_in(step + 800, step + 1000, 8000, 3, 0, 0);
     end_test();
   endtask
@@ -725,7 +726,8 @@ module lth_freq_tracker_tb #(
     if (count_events(third, third + LOCK_BLOCK + 8, 1'b1) != 1 || !obs_unlock[drop])
       error($sformatf("no single unlock at beat %0d with the threshold below the slope", drop));
     for (int beat = third; beat < third + LOCK_BLOCK + 8; beat++) begin
-      if (obs_lock[beat] != (beat < drop)) error($sformatf("lock %0d at beat %0d", obs_lock[beat], beat));
+      if (obs_lock[beat] != (beat < drop))
+        error($sformatf("lock %0d at beat %0d", obs_lock[beat], beat));
     end
     end_test();
   endtask
@@ -755,9 +757,12 @@ module lth_freq_tracker_tb #(
       idle(PHASE_DELAY + 4);
       if (ref_delta_known <= block_end - D) error("slopes of the block not known in time");
       sum = 0;
-      for (int beat = block_end - LOCK_BLOCK + 1; beat <= block_end; beat++) sum += ref_delta[beat-D];
+      for (int beat = block_end - LOCK_BLOCK + 1; beat <= block_end; beat++) begin
+        sum += ref_delta[beat-D];
+      end
       average = sum >>> 8;
-      if (sum >= 0 || sum % 256 == 0) error($sformatf("block sum %0d does not test the floor", sum));
+      if (sum >= 0 || sum % 256 == 0)
+        error($sformatf("block sum %0d does not test the floor", sum));
       cfg.lock_thr = 16'(-average - round);
       run_commit(cfg, taken);
       if (taken >= block_end) error("threshold committed after the block end");
