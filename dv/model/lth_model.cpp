@@ -333,8 +333,8 @@ Vec2 Model::prefix(int pol, i64 k, bool second) const {
   return second ? s->prefix2 : s->prefix1;
 }
 
-// The reset N1 = 17 and N2 = 15 exceed 2 * LANES - 1 in narrow builds, so we clamp every
-// window to that reach, which is all that beat n + 2 can supply.
+// The block refuses N1 or N2 beyond 2 * LANES - 1, but a caller may still pass one (the
+// self-test does), so we clamp every window to that reach, which is all beat n + 2 supplies.
 int Model::half_window(int length, int limit) const {
   return (std::min({length, limit, 2 * lanes_ - 1}) - 1) / 2;
 }
