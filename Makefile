@@ -17,7 +17,7 @@ params_no_tracker := HAS_TRACKER=0
 # and every generate branch that depends on the build options is still read.
 ELAB_LANES ?= 16
 
-.PHONY: all ci lint elab test synth-lane formal mutants clean \
+.PHONY: all ci lint elab test coverage synth-lane formal mutants clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -50,6 +50,9 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 test:
 	scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
+
+coverage:
+	scripts/coverage.py $(BUILD_DIR)/coverage $(JOBS)
 
 formal:
 	$(MAKE) -C dv/formal/unwrap formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal_unwrap

@@ -18,6 +18,8 @@ CHECKERS ?= $(addprefix $(REPO_DIR)/,$(shell cat $(CHECKERS_F) 2>/dev/null | gre
 EXTRA_SOURCES ?=
 TEST ?= regs
 SEED ?= 1
+# Coverage builds: extra Verilator options
+COVERAGE_FLAGS ?=
 
 # Variants: LANES HAS_ML HAS_CROSS HAS_TRACKER
 params_l16 := 16 1 1 1
@@ -40,12 +42,13 @@ GFLAGS := -GLANES=$(word 1,$(PARAMS)) -GHAS_ML=$(word 2,$(PARAMS)) \
 VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-DECLFILENAME \
 	--top-module lth_tb_top --timescale 1ns/1ps -j $(JOBS) -MAKEFLAGS "OPT_FAST=$(OPT) OPT_SLOW=-O0" \
-	-CFLAGS "-std=c++17 -O1 -I$(MODEL_DIR)" -I$(TB_DIR) -y $(REPO_DIR)/rtl
+	-CFLAGS "-std=c++17 -O1 -I$(MODEL_DIR)" -I$(TB_DIR) -y $(REPO_DIR)/rtl $(COVERAGE_FLAGS)
 
 SIM := $(BUILD_DIR)/Vlth_tb_top
 RTL_SOURCES := $(addprefix $(REPO_DIR)/,$(shell cat $(DUT_F) 2>/dev/null | grep -v '^\s*$$'))
 TB_SOURCES := $(MODEL_DIR)/lth_model_dpi_pkg.sv $(TB_DIR)/lth_tb_pkg.sv $(TB_DIR)/lth_tb_top.sv \
 	$(TB_DIR)/lth_tests.sv $(TB_DIR)/lth_perf_tests.sv
+TB_SOURCES += $(TB_DIR)/lth_tb_cover.sv $(TB_DIR)/lth_cover_tests.sv
 MODEL_SOURCES := $(MODEL_DIR)/lth_model.cpp $(MODEL_DIR)/lth_model_dpi.cpp
 
 .PHONY: build run test test-wide clean

@@ -286,6 +286,7 @@ package lth_tb_pkg;
     real step_variance;
     real pol_offset[POLS];
     real quarter_turn_rate;
+    int injected[$];
     lth_rng rng;
 
     function new(lth_rng rng);
@@ -314,6 +315,7 @@ package lth_tb_pkg;
 
     function void inject_quarter_turn(int turns);
       phase += real'(turns) * PI / 2.0;
+      injected.push_back(turns);
     endfunction
 
     function void apply(lth_beat beat);

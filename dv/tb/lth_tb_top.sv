@@ -706,6 +706,7 @@ module lth_tb_top #(
   `include "lth_perf_tests.sv"
 
   lth_tests tests;
+  `include "lth_tb_cover.sv"
 
   // Run
   initial begin

@@ -915,6 +915,8 @@ class lth_tests;
     end
   endtask
 
+  `include "lth_cover_tests.sv"
+
   //--------------------------------------------------------------------------
   task automatic run_test();
     plant_init();
@@ -936,6 +938,11 @@ class lth_tests;
       "trk_ramp": tracker_run(0.0, 13670.0 / (1600.0 * LANES), KI_MIN + 1, KP_MIN + 2, 0, 1600, 0);
       "trk_gain": tracker_run(13670.0, 0.0, KI_MIN, KP_MIN, 0, 1200, 1, 4000.0);
       "trk_lock50": tracker_run(13670.0, 0.0, KI_MIN + 2, 0, 1, 600, 1);
+      "cover_gaps": test_cover_gaps();
+      "cover_pilots": test_cover_pilots();
+      "cover_slips": test_cover_slips();
+      "cover_tracker": test_cover_tracker();
+      "cover_fields": test_cover_fields();
       default: fail_text({"unknown test ", test_name});
     endcase
   endtask

@@ -3,6 +3,9 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/unit_regs
 SEED ?= 1
 JOBS ?= 2
+# Coverage builds: extra Verilator options and the folder for run data
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
 
 RTL := $(ROOT)/rtl/lth_pkg.sv \
        $(ROOT)/rtl/lth_regs_stats.sv \
@@ -22,7 +25,7 @@ PARAMS_lanes8 := -GLANES=8
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) \
 	--x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style \
-	-CFLAGS -I$(ROOT)/sw --top-module lth_regs_tb
+	-CFLAGS -I$(ROOT)/sw --top-module lth_regs_tb $(COVERAGE_FLAGS)
 
 .PHONY: test build clean
 
@@ -41,7 +44,7 @@ test:
 	  if ! $(MAKE) --no-print-directory -s $(BUILD_DIR)/$$v/Vlth_regs_tb; then \
 	    echo "$$v: FAIL build"; failed=$$((failed + 1)); continue; \
 	  fi; \
-	  $(BUILD_DIR)/$$v/Vlth_regs_tb +verilator+rand+reset+2 +SEED=$(SEED) \
+	  $(BUILD_DIR)/$$v/Vlth_regs_tb +verilator+rand+reset+2 +SEED=$(SEED) $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/regs_$$v.dat) \
 	    > $(BUILD_DIR)/$$v/run.log 2>&1; \
 	  grep -E '^(PASS|FAIL|  FAIL|build)' $(BUILD_DIR)/$$v/run.log | sed "s/^/$$v: /"; \
 	  summary=$$(grep -E '^RESULT' $(BUILD_DIR)/$$v/run.log); \

@@ -2,6 +2,9 @@
 SHELL := /bin/bash
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/slip
+# Coverage builds: extra Verilator options and the folder for run data
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
 
 # Variant: lanes and HAS_CROSS; runs: variant and seed
 VARIANTS := lanes8_cross1 lanes16_cross1 lanes4_cross1 lanes8_cross0 lanes128_cross1
@@ -18,7 +21,7 @@ SOURCES := $(ROOT)/rtl/lth_pkg.sv \
 	$(CURDIR)/tb_slip.sv
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -j 2 --top-module tb_slip
+	--x-initial unique --x-assign unique -j 2 --top-module tb_slip $(COVERAGE_FLAGS)
 
 lanes = $(patsubst lanes%,%,$(word 1,$(subst _, ,$(1))))
 cross = $(patsubst cross%,%,$(word 2,$(subst _, ,$(1))))
@@ -45,7 +48,7 @@ test:
 	    echo "FAIL: $$name (build failed)"; failed=$$((failed + 1)); continue; \
 	  fi; \
 	  $(BUILD_DIR)/$$variant/Vtb_slip +seed=$$seed +name=$$name \
-	    +verilator+rand+reset+2 +verilator+seed+$$seed >$$log 2>&1; \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/slip_$$name.dat) >$$log 2>&1; \
 	  status=$$?; \
 	  grep -E "^$$name:" $$log; \
 	  if [ $$status -eq 0 ] && grep -qx "PASS: $$name" $$log; then \

@@ -4,6 +4,9 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/unit_stage1
 JOBS ?= 2
 SEED ?= 11
+# Coverage builds: extra Verilator options and the folder for run data
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
 
 # LANES CYCLES
 SETS := 4:4000 8:3000
@@ -14,7 +17,7 @@ SOURCES := $(addprefix $(ROOT)/rtl/,lth_pkg.sv lth_beat_hold.sv lth_norm.sv lth_
 	$(ROOT)/dv/unit/stage1/tb_stage1.sv
 
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal \
-	--x-initial unique --x-assign unique --top-module tb_stage1 -j $(JOBS)
+	--x-initial unique --x-assign unique --top-module tb_stage1 -j $(JOBS) $(COVERAGE_FLAGS)
 
 .PHONY: test clean
 
@@ -30,7 +33,7 @@ test:
 	    tail -n 20 $$dir.build.log; \
 	    echo "FAIL: $$name build"; failed=$$((failed + 1)); continue; \
 	  fi; \
-	  $$dir/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) >$$dir.run.log 2>&1; \
+	  $$dir/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/stage1_$$name.dat) >$$dir.run.log 2>&1; \
 	  status=$$?; \
 	  tail -n 30 $$dir.run.log; \
 	  if [ $$status -eq 0 ] && grep -q "^PASS: $$name " $$dir.run.log; then \

@@ -4,6 +4,9 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/unit_stage2
 SEED ?= 1
 JOBS ?= 2
+# Coverage builds: extra Verilator options and the folder for run data
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
 
 RTL := $(ROOT)/rtl/lth_pkg.sv \
        $(ROOT)/rtl/lth_beat_hold.sv \
@@ -30,7 +33,7 @@ PARAMS_slicer_square := --top-module tb_slicer -GHAS_CROSS=0
 
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) \
 	--x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style
+	-Wno-fatal -Wno-lint -Wno-style $(COVERAGE_FLAGS)
 
 .PHONY: test build clean
 
@@ -46,7 +49,7 @@ $(BUILD_DIR)/%/Vtb: $(RTL) $(MODEL) $(BENCHES)
 test: build
 	@passed=0; failed=0; \
 	for v in $(VARIANTS); do \
-	  $(BUILD_DIR)/$$v/Vtb +verilator+rand+reset+2 +SEED=$(SEED) \
+	  $(BUILD_DIR)/$$v/Vtb +verilator+rand+reset+2 +SEED=$(SEED) $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/stage2_$$v.dat) \
 	    > $(BUILD_DIR)/$$v/run.log 2>&1; \
 	  status=$$?; \
 	  grep -E '^(stage2|slicer|FAIL)' $(BUILD_DIR)/$$v/run.log | head -5 | sed "s/^/$$v: /"; \

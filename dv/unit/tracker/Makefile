@@ -5,6 +5,9 @@ BUILD_DIR ?= $(ROOT)/build/unit_tracker
 JOBS ?= 2
 SEED ?= 1
 BEATS ?= 4000
+# Coverage builds: extra Verilator options and the folder for run data
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
 
 RTL := $(ROOT)/rtl/lth_pkg.sv \
 	$(ROOT)/rtl/lth_freq_tracker.sv \
@@ -19,7 +22,7 @@ params_l128_no_tracker := -GLANES=128 -GHAS_TRACKER=0
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal \
 	--x-initial unique --x-assign unique \
-	--top-module lth_freq_tracker_tb -j $(JOBS)
+	--top-module lth_freq_tracker_tb -j $(JOBS) $(COVERAGE_FLAGS)
 
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +beats=$(BEATS)
 
@@ -41,7 +44,7 @@ test:
 	  if ! $(MAKE) --no-print-directory $(BUILD_DIR)/$$config/Vlth_freq_tracker_tb; then \
 	    echo "FAIL: $${config}_build"; failed=$$((failed + 1)); continue; \
 	  fi; \
-	  $(BUILD_DIR)/$$config/Vlth_freq_tracker_tb $(SIM_ARGS) > $$log 2>&1; status=$$?; \
+	  $(BUILD_DIR)/$$config/Vlth_freq_tracker_tb $(SIM_ARGS) $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/tracker_$$config.dat) > $$log 2>&1; status=$$?; \
 	  grep -E "^(PASS|FAIL|INFO|ERROR)" $$log; \
 	  p=$$(grep -c "^PASS: " $$log); f=$$(grep -c "^FAIL: " $$log); \
 	  passed=$$((passed + p)); failed=$$((failed + f)); \

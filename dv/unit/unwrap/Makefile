@@ -3,6 +3,9 @@ SHELL := /bin/bash
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/unit_unwrap
 JOBS ?= 2
+# Coverage builds: extra Verilator options and the folder for run data
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
 
 LANE_COUNTS := 4 8 128
 SEEDS := 1 2 3
@@ -14,7 +17,7 @@ SOURCES := $(ROOT)/rtl/lth_pkg.sv \
 	$(CURDIR)/tb_unwrap.sv
 
 VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-initial unique --x-assign unique -j 2 --top-module tb_unwrap
+	--x-initial unique --x-assign unique -j 2 --top-module tb_unwrap $(COVERAGE_FLAGS)
 
 .PHONY: test clean
 
@@ -35,7 +38,7 @@ test:
 	    name=lanes$${lanes}_seed$$seed; \
 	    log=$(BUILD_DIR)/lanes$$lanes/$$name.log; \
 	    $(BUILD_DIR)/lanes$$lanes/Vtb_unwrap +seed=$$seed +name=$$name \
-	      +verilator+rand+reset+2 +verilator+seed+$$seed >$$log 2>&1; \
+	      +verilator+rand+reset+2 +verilator+seed+$$seed $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/unwrap_$$name.dat) >$$log 2>&1; \
 	    status=$$?; \
 	    grep -E "^$$name:" $$log; \
 	    if [ $$status -eq 0 ] && grep -qx "PASS: $$name" $$log; then \

@@ -4,6 +4,9 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(ROOT)/build/unit_window_sum
 JOBS ?= 2
 SEED ?= 7
+# Coverage builds: extra Verilator options and the folder for run data
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
 
 # LANES TERM_W SUM_W CYCLES
 SETS := 4:18:26:20000 8:18:26:20000 128:18:26:3000 \
@@ -14,7 +17,7 @@ SOURCES := $(ROOT)/rtl/lth_window_sum.sv \
 	$(ROOT)/dv/unit/window_sum/tb_window_sum.sv
 
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal \
-	--x-initial unique --x-assign unique --top-module tb_window_sum -j $(JOBS)
+	--x-initial unique --x-assign unique --top-module tb_window_sum -j $(JOBS) $(COVERAGE_FLAGS)
 
 .PHONY: test clean
 
@@ -31,7 +34,7 @@ test:
 	    tail -n 20 $$dir.build.log; \
 	    echo "FAIL: $$name build"; failed=$$((failed + 1)); continue; \
 	  fi; \
-	  $$dir/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) >$$dir.run.log 2>&1; \
+	  $$dir/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/window_sum_$$name.dat) >$$dir.run.log 2>&1; \
 	  status=$$?; \
 	  cat $$dir.run.log; \
 	  if [ $$status -eq 0 ] && grep -q "^PASS: $$name " $$dir.run.log; then \
