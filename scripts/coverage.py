@@ -18,7 +18,9 @@ KNOWN = os.path.join(ROOT, "dv/tests/known_failures.txt")
 TOP_CASES = os.path.join(ROOT, "dv/tests/cases/top_tests.txt")
 RTL_LIST = os.path.join(ROOT, "rtl/lth_cpr.f")
 TARGET = 90.0
-FLAGS = f"--coverage-line --coverage-user {ROOT}/dv/coverage/coverage.vlt"
+# The C++ of a coverage build is compiled without optimization, because at
+# -O1 its largest files take minutes each and the build outlasts the tests.
+FLAGS = f"--coverage-line --coverage-user {ROOT}/dv/coverage/coverage.vlt -CFLAGS -O0"
 
 # Unit suites with their LANES = 128 sets left out: name, directory, overrides
 UNITS = [
@@ -64,8 +66,7 @@ def known_entries(suite):
 
 
 def known_failure(suite, text):
-    return any(f"{first} {rest}".strip() in text or first in text
-               for first, rest in known_entries(suite))
+    return any(f"{first} {rest}".strip() in text for first, rest in known_entries(suite))
 
 
 # Runs

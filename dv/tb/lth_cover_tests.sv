@@ -103,13 +103,15 @@
     finish_frame();
     status_irq_check(2);
 
-    // W preloaded at its top with the carrier above it clamps the loop
-    c.preload = 32767;
-    laser.set_offset_a24(40000.0);
-    start_link(c, 1'b1);
-    send_beats(6 * tx.frame_beats);
-    finish_frame();
-    status_irq_check(1);
+    // W preloaded at either end with the carrier beyond it clamps the loop
+    for (int side = 0; side < 2; side++) begin
+      c.preload = side ? -32768 : 32767;
+      laser.set_offset_a24(side ? -40000.0 : 40000.0);
+      start_link(c, 1'b1);
+      send_beats(6 * tx.frame_beats);
+      finish_frame();
+      status_irq_check(1);
+    end
     laser.set_offset_a24(0.0);
   endtask
 
