@@ -1,7 +1,5 @@
 #!/usr/bin/env python3
-"""Coverage run: builds the unit and top-level testbenches with Verilator
-coverage at reduced LANES, runs their tests, merges the data with
-verilator_coverage and checks line, branch and cover point targets."""
+"""Coverage run of the unit and top-level tests, with its targets."""
 
 import argparse
 import concurrent.futures
@@ -85,12 +83,15 @@ def run_unit(name, directory, overrides, build, dat_dir, jobs):
     closing = re.search(rf"^{name}: (\d+) passed, (\d+) failed", text, re.M)
     if not closing:
         failures.append(f"{name}: no closing line (exit {status})")
-    for line in text.splitlines():
-        if re.search(r"\bFAIL\b", line) and not line.startswith(" "):
-            if not known_failure(name, line):
-                failures.append(f"{name}: {line.strip()[:160]}")
-    if status != 0 and not failures:
-        failures.append(f"{name}: exit {status} with no failing test named")
+    elif int(closing.group(2)) > 0:
+        named = [line for line in text.splitlines()
+                 if re.search(r"\bFAIL\b", line) and not line.startswith(" ")]
+        failures += [f"{name}: {line.strip()[:160]}" for line in named
+                     if not known_failure(name, line)]
+        if not named:
+            failures.append(f"{name}: failures reported without a FAIL line")
+    elif status != 0:
+        failures.append(f"{name}: exit {status} with no failing test")
     summary = closing.group(0) if closing else f"{name}: no closing line"
     return f"{summary} ({time.time() - start:.0f} s)", failures
 
@@ -107,32 +108,40 @@ def run_top(variant, cases, build, dat_dir, jobs):
     built = time.time() - start
     if status != 0:
         return f"top {variant}: build failed", [f"top {variant}: build failed, see {log}"]
-    failures = []
-    passed = 0
-    for test, seed in cases:
-        run_log = os.path.join(build, "logs", f"top_{variant}.{test}.{seed}.log")
-        dat = os.path.join(dat_dir, f"top_{variant}_{test}_{seed}.dat")
-        with open(run_log, "w") as handle:
-            try:
-                status = subprocess.call(
-                    [os.path.join(root, variant, "Vlth_tb_top"), "+verilator+rand+reset+2",
-                     f"+verilator+seed+{seed}", f"+TEST={test}", f"+SEED={seed}",
-                     f"+verilator+coverage+file+{dat}"],
-                    stdout=handle, stderr=subprocess.STDOUT, timeout=900)
-            except subprocess.TimeoutExpired:
-                status = -1
-        with open(run_log) as handle:
-            text = handle.read()
-        line = f"{variant} {test} {seed}"
-        if status == 0 and re.search(rf"^TEST {test} seed {seed}: PASS", text, re.M):
-            passed += 1
-        elif known_failure("top", f"{line} FAIL"):
-            log_line(f"  known failure: {line} FAIL")
-        else:
-            failures.append(f"top: {line} FAIL, see {run_log}")
+    # The slot's compile jobs run as many simulations once the build is done
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(lambda case: run_case(variant, case, root, build, dat_dir),
+                                cases))
+    failures = [failure for _, failure in results if failure]
+    passed = sum(1 for ok, _ in results if ok)
     summary = (f"top {variant}: {passed} passed, {len(cases) - passed} failed "
                f"(build {built:.0f} s, total {time.time() - start:.0f} s)")
     return summary, failures
+
+
+def run_case(variant, case, root, build, dat_dir):
+    """One top-level test: (passed, failure text or None)."""
+    test, seed = case
+    run_log = os.path.join(build, "logs", f"top_{variant}.{test}.{seed}.log")
+    dat = os.path.join(dat_dir, f"top_{variant}_{test}_{seed}.dat")
+    with open(run_log, "w") as handle:
+        try:
+            status = subprocess.call(
+                [os.path.join(root, variant, "Vlth_tb_top"), "+verilator+rand+reset+2",
+                 f"+verilator+seed+{seed}", f"+TEST={test}", f"+SEED={seed}",
+                 f"+verilator+coverage+file+{dat}"],
+                stdout=handle, stderr=subprocess.STDOUT, timeout=900)
+        except subprocess.TimeoutExpired:
+            status = -1
+    with open(run_log) as handle:
+        text = handle.read()
+    line = f"{variant} {test} {seed}"
+    if status == 0 and re.search(rf"^TEST {test} seed {seed}: PASS", text, re.M):
+        return True, None
+    if known_failure("top", f"{line} FAIL"):
+        log_line(f"  known failure: {line} FAIL")
+        return False, None
+    return False, f"top: {line} FAIL, see {run_log}"
 
 
 # Data
