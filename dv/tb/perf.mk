@@ -17,6 +17,7 @@ CHECKERS := $(addprefix $(REPO_DIR)/,$(shell cat $(CHECKERS_F) 2>/dev/null | gre
 RTL_SOURCES := $(addprefix $(REPO_DIR)/,$(shell cat $(DUT_F) 2>/dev/null | grep -v '^\s*$$'))
 TB_SOURCES := $(MODEL_DIR)/lth_model_dpi_pkg.sv $(TB_DIR)/lth_tb_pkg.sv $(TB_DIR)/lth_tb_top.sv \
 	$(TB_DIR)/lth_tests.sv $(TB_DIR)/lth_perf_tests.sv
+TB_SOURCES += $(TB_DIR)/lth_tb_cover.sv $(TB_DIR)/lth_cover_tests.sv
 MODEL_SOURCES := $(MODEL_DIR)/lth_model.cpp $(MODEL_DIR)/lth_model_dpi.cpp
 
 # Builds: LANES HAS_ML HAS_CROSS HAS_TRACKER
