@@ -1076,6 +1076,8 @@ class lth_tests;
     if (regs[2][2]) fail("TRK_UNLOCK", last, -1, -1, 0, 1);
   endtask
 
+  `include "lth_cover_tests.sv"
+
   //--------------------------------------------------------------------------
   task automatic run_test();
     plant_init();
@@ -1098,6 +1100,11 @@ class lth_tests;
       "trk_gain": tracker_run(13670.0, 0.0, KI_MIN, KP_MIN, 0, 1200, 1, 4000.0);
       "trk_lock50": tracker_run(13670.0, 0.0, KI_MIN + 2, 0, 1, 600, 1, 1200.0, 1);
       "trk_lock80": test_trk_lock80();
+      "cover_gaps": test_cover_gaps();
+      "cover_pilots": test_cover_pilots();
+      "cover_slips": test_cover_slips();
+      "cover_tracker": test_cover_tracker();
+      "cover_fields": test_cover_fields();
       default: fail_text({"unknown test ", test_name});
     endcase
   endtask
