@@ -1,17 +1,19 @@
-// Stage-2 window sum of one component across 128 lanes between registers
-module lth_lane_window_sum (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      in_valid,
-    input  logic signed [127:0][20:0] in_term,
-    input  logic        [  4:0]       in_half,
-    output logic                      out_valid,
-    output logic signed [127:0][26:0] out_sum
+// Stage-2 window sum of one component across LANES lanes between registers
+module lth_lane_window_sum #(
+    parameter int LANES = 128
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          in_valid,
+    input  logic signed [LANES-1:0][20:0] in_term,
+    input  logic        [      4:0]       in_half,
+    output logic                          out_valid,
+    output logic signed [LANES-1:0][26:0] out_sum
 );
 
-  logic                      valid_q;
-  logic signed [127:0][20:0] term_q;
-  logic        [  4:0]       half_q;
+  logic                          valid_q;
+  logic signed [LANES-1:0][20:0] term_q;
+  logic        [      4:0]       half_q;
 
   always_ff @(posedge clk) begin
     valid_q <= in_valid;
@@ -20,7 +22,7 @@ module lth_lane_window_sum (
   end
 
   lth_window_sum #(
-      .LANES (128),
+      .LANES (LANES),
       .TERM_W(21),
       .SUM_W (27),
       .HALF_W(5)
