@@ -17,7 +17,7 @@ params_no_tracker := HAS_TRACKER=0
 # and every generate branch that depends on the build options is still read.
 ELAB_LANES ?= 16
 
-.PHONY: all ci lint elab test synth-lane formal mutants clean \
+.PHONY: all ci lint elab test synth-lane formal mutants pnr clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -62,3 +62,5 @@ mutants:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+include syn/pnr/pnr.mk
