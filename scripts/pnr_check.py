@@ -2,6 +2,7 @@
 """Sign-off check of the unit layouts written by make pnr."""
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -40,6 +41,10 @@ def read_signoff(path):
                 )
             except ValueError:
                 raise CheckError(f"{path.name}: unreadable slack in '{line}'")
+            # OpenSTA reports a huge slack when a corner has no timed path
+            for value in slack[corner.group(1)]:
+                if not math.isfinite(value) or abs(value) > 1e6:
+                    raise CheckError(f"{path.name}: no timed path in '{line}'")
         elif count:
             counts[count.group(1)] = int(count.group(2))
         else:

@@ -22,13 +22,13 @@ pnr_top_slip := lth_slip
 pnr_top_regs := lth_regs
 
 # At 16 lanes the window sum already takes 35,000 cells, so it is laid out at
-# 8 lanes like the shared units.
+# 8 lanes. The shared units run at 4 lanes to keep each layout short.
 pnr_params_window_sum := LANES 8
-pnr_params_ingress := LANES 8
-pnr_params_freq_tracker := LANES 8
-pnr_params_unwrap := LANES 8
-pnr_params_slip := LANES 8
-pnr_params_regs := LANES 8
+pnr_params_ingress := LANES 4
+pnr_params_freq_tracker := LANES 4
+pnr_params_unwrap := LANES 4
+pnr_params_slip := LANES 4
+pnr_params_regs := LANES 4
 
 ifeq ($(pnr_top_$(PNR_DESIGN)),)
 $(error PNR_DESIGN $(PNR_DESIGN) is not a known layout)

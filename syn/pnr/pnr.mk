@@ -18,8 +18,9 @@ pnr:
 
 pnr-layouts: $(addprefix pnr-,$(PNR_LAYOUTS))
 
+# Yosys's abc can hang when TERM is unset or dumb, so TERM is set here.
 $(addprefix pnr-,$(PNR_LAYOUTS)): pnr-%:
 	@mkdir -p $(PNR_WORK)
-	TMPDIR=/tmp TERM=$${TERM:-xterm} $(MAKE) -j1 -f $(FLOW_HOME)/Makefile \
+	TMPDIR=/tmp TERM=xterm $(MAKE) -j1 -f $(FLOW_HOME)/Makefile \
 		DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_WORK) PNR_DESIGN=$* \
 		NUM_CORES=$(PNR_CORES) finish >$(PNR_WORK)/$*.out 2>&1
