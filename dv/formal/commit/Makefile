@@ -1,0 +1,3 @@
+# Configuration commit proof
+PROOF := commit
+include ../proof.mk

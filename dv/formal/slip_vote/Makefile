@@ -1,0 +1,3 @@
+# Slip vote proof
+PROOF := slip_vote
+include ../proof.mk

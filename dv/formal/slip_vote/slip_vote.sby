@@ -1,0 +1,15 @@
+# Unbounded proof of lth_slip_scan at LANES = 4 against the serial vote
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top slip_vote_formal -G LANES=4 lth_pkg.sv lth_slip_scan.sv slip_vote_formal.sv
+prep -top slip_vote_formal
+
+[files]
+../../../rtl/lth_pkg.sv
+../../../rtl/lth_slip_scan.sv
+slip_vote_formal.sv

@@ -1,0 +1,3 @@
+# Window sum proof
+PROOF := window_sum
+include ../proof.mk
