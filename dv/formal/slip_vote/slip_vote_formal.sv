@@ -228,6 +228,55 @@ module slip_vote_formal
     end
   end
 
+  // Induction lemmas: the scan's state against the serial state, which moves
+  // one cycle earlier for the index and one cycle later for the vote state
+  quad_t before_slip;
+  logic [VOTE_W-1:0] before_run;
+  quad_t before_value;
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[3]) begin
+      before_slip  <= state_slip;
+      before_run   <= state_run;
+      before_value <= state_value;
+    end
+  end
+
+  quad_t lemma_slip;
+  logic [VOTE_W-1:0] lemma_run;
+  quad_t lemma_value;
+
+  assign lemma_slip  = valid_pipe[4] ? before_slip : state_slip;
+  assign lemma_run   = valid_pipe[4] ? before_run : state_run;
+  assign lemma_value = valid_pipe[4] ? before_value : state_value;
+
+  always_comb begin
+    if (started && rst_n) begin
+      assert (dut.valid_s46 == valid_pipe[1]);
+      assert (dut.valid_s47 == valid_pipe[2]);
+      assert (dut.valid_s48 == valid_pipe[3]);
+      assert (dut.valid_s49 == valid_pipe[4]);
+      assert (dut.mark_s46 == mark_pipe[1]);
+      assert (dut.mark_s47 == mark_pipe[2]);
+      assert (dut.mark_s48 == mark_pipe[3]);
+      assert (mark_pipe[STAGES:1] == (mark_pipe[STAGES:1] & valid_pipe[STAGES:1]));
+      assert (dut.frame_seen == (valid_pipe[3] ? beat_compares : state_seen));
+      assert (dut.index_carry == ((valid_pipe[3] && beat_compares) ? next_index : state_index));
+      assert (dut.sequence_s48 == beat_pilot_seq);
+      assert (dut.vote_s49 == copy_vote);
+      assert (copy_vote >= VOTE_W'(1) && copy_vote <= VOTE_W'(4));
+      assert (lemma_run <= VOTE_W'(3));
+      assert (dut.state.slip == lemma_slip);
+      assert (dut.state.run_length == lemma_run[1:0]);
+      if (lemma_run != '0) begin
+        assert (dut.state.run_value == lemma_value + lemma_slip);
+      end
+      if (!state_seen) begin
+        assert (state_slip == '0 && state_run == '0 && state_index == '0);
+      end
+    end
+  end
+
   // Reachability
   always_comb begin
     if (started && rst_n && valid_pipe[STAGES]) begin

@@ -1,9 +1,10 @@
 # Unbounded proof of lth_window_sum at LANES = 4, 3-bit terms and 5-bit sums
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang --top window_sum_formal lth_window_sum.sv window_sum_formal.sv
