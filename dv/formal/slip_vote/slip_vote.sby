@@ -1,10 +1,10 @@
 # Unbounded proof of lth_slip_scan at LANES = 4 against the serial vote
 [options]
 mode prove
-depth 8
+depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top slip_vote_formal -G LANES=4 lth_pkg.sv lth_slip_scan.sv slip_vote_formal.sv
