@@ -25,6 +25,7 @@ all: ci
 ci:
 	$(MAKE) -j$(JOBS) lint elab
 	$(MAKE) test
+	$(MAKE) formal
 	$(MAKE) mutants
 
 lint: $(addprefix lint-,$(BUILDS))
@@ -51,8 +52,12 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 test:
 	scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
 
+FORMAL_PROOFS := unwrap window_sum history slip_vote commit
+
 formal:
-	$(MAKE) -C dv/formal/unwrap formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal_unwrap
+	@failed=0; for proof in $(FORMAL_PROOFS); do \
+	  $(MAKE) -C dv/formal/$$proof formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal_$$proof || failed=1; \
+	done; exit $$failed
 
 synth-lane:
 	scripts/synth_lane.sh $(BUILD_DIR)/synth_lane
