@@ -232,6 +232,23 @@ for id in "${ids[@]}"; do
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "${unit_of[$id]}" "${class_of[$id]}" "$result" "$seconds" >>"$results"
 done
 
+# A waived survivor with a proof under dv/mutants/proofs stands only if the
+# proof passes
+for id in "${!waived[@]}"; do
+  proof=dv/mutants/proofs/$id.sby
+  [ -f "$proof" ] || continue
+  start=$(date +%s)
+  (cd dv/mutants/proofs && TMPDIR=${TMPDIR:-/tmp} sby -f -d "$out/proof_$id" "$id.sby") \
+    >"$out/proof_$id.log" 2>&1
+  status=$(cut -d' ' -f1 "$out/proof_$id/status" 2>/dev/null)
+  if [ "$status" = PASS ]; then
+    echo "$id waiver proof passed, $(($(date +%s) - start))s"
+  else
+    echo "$id waiver proof ${status:-did not run}, see $out/proof_$id.log"
+    blocking=$((blocking + 1))
+  fi
+done
+
 echo "mutants: wall time $(($(date +%s) - began)) s on $jobs jobs"
 echo "mutants: $passed passed, $failed failed"
 [ "$blocking" -eq 0 ]
