@@ -1,3 +1,5 @@
+rtl/checkers/lth_beat_hold_checker.sv
+rtl/checkers/lth_delay_mem_checker.sv
 rtl/checkers/lth_ingress_checker.sv
 rtl/checkers/lth_unwrap_checker.sv
 rtl/checkers/lth_window_sum_checker.sv

@@ -2,8 +2,12 @@
 module lth_regs_checker (
     input logic clk,
     input logic rst_n,
+    input logic [11:0] paddr,
     input logic psel,
     input logic penable,
+    input logic pwrite,
+    input logic [2:0] pwdata,
+    input logic [3:0] pstrb,
     input logic pready,
     input logic pslverr,
     input logic in_valid,
@@ -31,6 +35,46 @@ module lth_regs_checker (
     end
   end
 
+  // Commit rule of the specification, from the APB writes and the marks
+  localparam logic [11:0] ADDR_CTRL = 12'h010;
+  localparam logic [11:0] ADDR_VOTE = 12'h02C;
+
+  logic full_write;
+  logic commit_pending;
+  logic mark_in_flight;
+  logic commit_taken;
+  logic [lth_pkg::VOTE_W-1:0] vote_shadow;
+  logic [lth_pkg::VOTE_W-1:0] vote_active;
+
+  assign full_write = psel & penable & pwrite & (pstrb == 4'b1111);
+  assign commit_taken = in_valid & in_frame_start & commit_pending & ~mark_in_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pending <= 1'b0;
+      mark_in_flight <= 1'b0;
+      vote_shadow <= lth_pkg::CFG_RESET.vote;
+      vote_active <= lth_pkg::CFG_RESET.vote;
+    end else begin
+      if (full_write && paddr == ADDR_CTRL && pwdata[0]) begin
+        commit_pending <= 1'b1;
+      end else if (commit_taken) begin
+        commit_pending <= 1'b0;
+      end
+      if (commit_taken) begin
+        mark_in_flight <= 1'b1;
+      end else if (mark_leaving) begin
+        mark_in_flight <= 1'b0;
+      end
+      if (full_write && paddr == ADDR_VOTE && pwdata[2:0] != 3'd0 && pwdata[2:0] <= 3'd4) begin
+        vote_shadow <= pwdata[2:0];
+      end
+      if (commit_taken) begin
+        vote_active <= vote_shadow;
+      end
+    end
+  end
+
   // APB
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
   a_pready_high :
@@ -54,6 +98,12 @@ module lth_regs_checker (
   a_leaving_mark_known :
   assert property (@(posedge clk) disable iff (!rst_n) mark_leaving |-> marks_inside == 2'd1);
 
+  a_mark_is_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_ingress_mark_s0 == commit_taken);
+
+  a_vote_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_all_cfg.vote == vote_active);
+
   a_config_after_mark :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(
       regs_all_cfg
@@ -71,8 +121,12 @@ endmodule
 bind lth_regs lth_regs_checker u_lth_regs_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .paddr               (paddr),
     .psel                (psel),
     .penable             (penable),
+    .pwrite              (pwrite),
+    .pwdata              (pwdata[2:0]),
+    .pstrb               (pstrb),
     .pready              (pready),
     .pslverr             (pslverr),
     .in_valid            (in_valid),

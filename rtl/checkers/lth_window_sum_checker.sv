@@ -38,7 +38,53 @@ module lth_window_sum_checker #(
     end
   end
 
+  // Direct centred sum of the previous beat once the current one arrives,
+  // with terms before reset taken as zero
+  typedef logic [SUM_W-1:0] word_t;
+
+  logic signed [LANES-1:0][TERM_W-1:0] term_before;
+  logic signed [LANES-1:0][TERM_W-1:0] term_twice_before;
+  logic [HALF_W-1:0] half_before;
+  word_t [LANES-1:0] window;
+  word_t [LATENCY-1:0][LANES-1:0] expect_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_before <= '0;
+      term_twice_before <= '0;
+      half_before <= '0;
+    end else if (in_valid) begin
+      term_before <= in_term;
+      term_twice_before <= term_before;
+      half_before <= in_half;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      window[lane] = '0;
+      for (int offset = -int'(half_before); offset <= int'(half_before); offset++) begin
+        int position;
+        position = lane + offset;
+        if (position < 0 && position + LANES >= 0) begin
+          window[lane] = window[lane] + SUM_W'(term_twice_before[position+LANES]);
+        end else if (position < LANES) begin
+          window[lane] = window[lane] + SUM_W'(term_before[position]);
+        end else if (position < 2 * LANES) begin
+          window[lane] = window[lane] + SUM_W'(in_term[position-LANES]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    expect_sum <= {expect_sum[LATENCY-2:0], window};
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
+  a_direct_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_sum == expect_sum[LATENCY-1]);
+
   a_release_latency :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == release_history[LATENCY-1]);
 
