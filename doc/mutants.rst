@@ -154,8 +154,11 @@ The closing line is ``mutants: N passed, N failed``, and the script exits
 non-zero unless every enabled row is killed or is a waived survivor.
 
 A survivor gets a new or stronger test in its unit testbench, or it is shown
-equivalent with eqy (or mcy) and waived. At most two rows may be waived, each
-in ``dv/mutants/waivers.txt`` with its reason.
+equivalent and waived. At most two rows may be waived, each in
+``dv/mutants/waivers.txt`` with its reason. A waived row may carry a proof in
+``dv/mutants/proofs/<id>.sby``. The script runs every such proof after the
+rows, and a proof that does not pass fails the run, so the waiver holds only
+while its proof does.
 
 Results
 -------
@@ -178,7 +181,19 @@ regs     3    3      0
 No row failed to build, no line had gone, and no row timed out. The survivor
 is m22, which makes the stage-2 reduced build's beat hold read the valid copy
 of polarization 1 instead of polarization 0. The two copies come from
-identical CORDIC valid pipelines fed by one input, and the stage-2 checker
-asserts on every cycle that all copies agree, so the fault cannot change any
-output. It is waived with that reason in ``dv/mutants/waivers.txt``. This is
-an argument from the RTL, not an eqy proof, which was not run.
+identical CORDIC valid pipelines fed by one input, so they are equal in every
+reachable state, and a design that reads either one behaves the same.
+
+We prove that equality rather than argue it. ``dv/mutants/proofs/m22.sby``
+builds ``lth_stage2`` without the ML stage at ``LANES = 4`` and proves with
+``abc pdr``, from reset and for any input, that ``x1_valid_s29[1][0]`` equals
+``x1_valid_s29[0][0]`` in every cycle. The proof is unbounded and takes a few
+seconds. The stage-2 checker asserts the same for all copies in every
+simulation. m22 is the only waived row.
+
+An eqy proof against the unmutated module was tried at the same size and did
+not finish. eqy cut the module into about 31,000 partitions and had proved a
+few hundred after five minutes. It also matches state by name, so the two
+valid copies are separate cut points, and their equality is a fact about the
+reachable states that its partitions cannot see. Mapping one copy onto the
+other is refused, because the copy of polarization 0 is then matched twice.
