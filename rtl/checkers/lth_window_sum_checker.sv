@@ -67,11 +67,11 @@ module lth_window_sum_checker #(
         int position;
         position = lane + offset;
         if (position < 0 && position + LANES >= 0) begin
-          window[lane] = window[lane] + SUM_W'(term_twice_before[position+LANES]);
+          window[lane] = window[lane] + SUM_W'($signed(term_twice_before[position+LANES]));
         end else if (position < LANES) begin
-          window[lane] = window[lane] + SUM_W'(term_before[position]);
+          window[lane] = window[lane] + SUM_W'($signed(term_before[position]));
         end else if (position < 2 * LANES) begin
-          window[lane] = window[lane] + SUM_W'(in_term[position-LANES]);
+          window[lane] = window[lane] + SUM_W'($signed(in_term[position-LANES]));
         end
       end
     end
