@@ -96,17 +96,17 @@ module commit_formal
   assign write_mode = write && paddr == ADDR_MODE;
   assign write_vote = write && paddr == ADDR_VOTE && pwdata[2:0] >= 3'd1 && pwdata[2:0] <= 3'd4;
 
-  // Commit rule: pending request, marked beat inside, taking beat
+  // Commit rule: pending request, marked beat in flight, taking beat
   logic pending;
-  logic inside;
+  logic in_flight;
   logic take;
 
-  assign take = in_valid && in_frame_start && pending && !inside;
+  assign take = in_valid && in_frame_start && pending && !in_flight;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending <= 1'b0;
-      inside  <= 1'b0;
+      in_flight  <= 1'b0;
     end else begin
       if (write_ctrl && pwdata[0]) begin
         pending <= 1'b1;
@@ -114,16 +114,16 @@ module commit_formal
         pending <= 1'b0;
       end
       if (take) begin
-        inside <= 1'b1;
+        in_flight <= 1'b1;
       end else if (present_mark) begin
-        inside <= 1'b0;
+        in_flight <= 1'b0;
       end
     end
   end
 
   // The marked beat leaves at some later cycle, after its acceptance
   always_comb begin
-    if (!inside) begin
+    if (!in_flight) begin
       assume (!present_mark);
     end
   end

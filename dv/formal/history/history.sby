@@ -1,4 +1,4 @@
-# Unbounded proofs of the beat hold, the delay line and the ingress history
+# Unbounded proofs of the beat hold, the delay line (abc pdr) and the ingress history (k-induction, depth 4)
 [tasks]
 hold
 line1

@@ -1,4 +1,4 @@
-# Unbounded proof of lth_slip_scan at LANES = 4 against the serial vote
+# Unbounded proof (k-induction, depth 6) of lth_slip_scan at LANES = 4 against the serial vote
 [options]
 mode prove
 depth 6

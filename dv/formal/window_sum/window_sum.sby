@@ -1,4 +1,4 @@
-# Unbounded proof of lth_window_sum at LANES = 4, 3-bit terms and 5-bit sums
+# Unbounded proof (k-induction, depth 3) of lth_window_sum at LANES = 4, 3-bit terms and 5-bit sums
 [options]
 mode prove
 depth 3
