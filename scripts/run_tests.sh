@@ -1,72 +1,159 @@
 #!/usr/bin/env bash
-# Runs every test suite, a few at a time, checks each one's closing line and
+# Runs every test suite on a pool of cores, checks each one's closing line and
 # sums them up. A suite that fails to build, crashes or prints no closing line
-# counts as failed. A failing test passes the run only when a line of
+# counts as failed, and so does one whose closing line reports more failures
+# than it names FAIL lines. A failing test passes the run only when a line of
 # dv/tests/known_failures.txt names its suite and a text its FAIL line contains.
+# Usage: scripts/run_tests.sh BUILD_DIR JOBS
 set -uo pipefail
 build=$(realpath -m "${1:-build}")
 jobs=${2:-2}
-parallel=$(( jobs / 2 > 0 ? jobs / 2 : 1 ))
-# The LANES = 128 builds compile with half the cores each, long poles first
+# Each LANES = 128 build compiles with half the cores. WIDE_BUILDS of them
+# may run at once, because each needs a few GB while it verilates.
 wide_jobs=$(( jobs / 2 > 2 ? jobs / 2 : 2 ))
+wide_builds=${WIDE_BUILDS:-2}
+wide=$build/wide
 mkdir -p "$build/logs"
 
-# name, directory, make target
-suites=(
-  "top_wide dv/tb test-wide"
-  "perf dv/perf test"
-  "top dv/tb test"
-  "regs dv/unit/regs test"
-  "slip dv/unit/slip test"
-  "stage2 dv/unit/stage2 test"
-  "tracker dv/unit/tracker test"
-  "window_sum dv/unit/window_sum test"
-  "stage1 dv/unit/stage1 test"
-  "unwrap dv/unit/unwrap test"
-  "unwrap_formal dv/formal/unwrap formal"
-  "model dv/model test"
+# name, job it waits for (- for none), cores it takes, directory, make target
+# and arguments. The name before a colon is the suite that known failures
+# name. Long poles come first: the full-width builds, then the runs on their
+# binaries, which start as soon as their build is done.
+entries=(
+  "build:l128 - $wide_jobs dv/tb build VARIANT=l128"
+  "build:l128_noml - $wide_jobs dv/tb build VARIANT=l128_noml"
+  "build:l128_nocross - $wide_jobs dv/tb build VARIANT=l128_nocross"
+  "build:l128_notrk - $wide_jobs dv/tb build VARIANT=l128_notrk"
+  "perf:default build:l128 1 dv/perf test BUILDS=default"
+  "top_wide:l128 build:l128 1 dv/tb test-wide VARIANTS=l128"
+  "perf:noml build:l128_noml 1 dv/perf test BUILDS=noml"
+  "top_wide:l128_noml build:l128_noml 1 dv/tb test-wide VARIANTS=l128_noml"
+  "top_wide:l128_nocross build:l128_nocross 1 dv/tb test-wide VARIANTS=l128_nocross"
+  "top_wide:l128_notrk build:l128_notrk 1 dv/tb test-wide VARIANTS=l128_notrk"
+  "top:l16 - 2 dv/tb test VARIANTS=l16"
+  "tracker - 2 dv/unit/tracker test"
+  "stage2 - 2 dv/unit/stage2 test"
+  "slip - 2 dv/unit/slip test"
+  "top:l4 - 2 dv/tb test VARIANTS=l4_noml,l4_nocross,l4_notrk"
+  "window_sum - 2 dv/unit/window_sum test"
+  "stage1 - 2 dv/unit/stage1 test"
+  "regs - 2 dv/unit/regs test"
+  "unwrap - 2 dv/unit/unwrap test"
+  "unwrap_formal - 1 dv/formal/unwrap formal"
+  "model - 1 dv/model test"
 )
 
 known=dv/tests/known_failures.txt
 
 run_suite() {
-  local name=$1 dir=$2 target=$3
-  local log="$build/logs/$name.log"
+  local name=$1 dir=$4 target=$5
+  shift 5
+  local args=("$@")
+  local tag=${name//:/_}
+  local log="$build/logs/$tag.log"
   local start=$SECONDS
   if [ ! -f "$dir/Makefile" ]; then
     echo "$name: no Makefile in $dir" >"$log"
     return
   fi
   case "$name" in
-    top*) make -C "$dir" "$target" BUILD_ROOT="$build/$name" JOBS="$wide_jobs" >"$log" 2>&1 ;;
-    perf) make -C "$dir" "$target" BUILD_DIR="$build/$name" JOBS="$wide_jobs" >"$log" 2>&1 ;;
-    *) make -C "$dir" "$target" BUILD_DIR="$build/$name" JOBS=2 >"$log" 2>&1 ;;
+    build:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide" JOBS="$wide_jobs" >"$log" 2>&1 ;;
+    top_wide:*)
+      make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide" LOG_DIR="$build/$tag" PREBUILT=1 >"$log" 2>&1
+      ;;
+    perf:*)
+      make -C "$dir" "$target" "${args[@]}" BUILD_DIR="$build/$tag" TB_BUILD_ROOT="$wide" PREBUILT=1 >"$log" 2>&1
+      ;;
+    top:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$build/$tag" JOBS=2 >"$log" 2>&1 ;;
+    *) make -C "$dir" "$target" "${args[@]}" BUILD_DIR="$build/$tag" JOBS=2 >"$log" 2>&1 ;;
   esac
   echo "exit status $? after $((SECONDS - start)) s" >>"$log"
 }
 
-# Launch up to $parallel suites at once
-running=0
-for entry in "${suites[@]}"; do
-  # shellcheck disable=SC2086
-  run_suite $entry &
-  running=$((running + 1))
-  if [ "$running" -ge "$parallel" ]; then
-    wait -n
-    running=$((running - 1))
+# ONLY names some jobs to run, for work on one suite. Every other job is
+# listed as left out, and a job that waits on a left-out build takes that
+# build's binaries as they stand.
+only=${ONLY:-}
+declare -A state=() cores=() job_of=()
+used=0
+wide_running=0
+for entry in "${entries[@]}"; do
+  read -r name _ <<<"$entry"
+  state[$name]=waiting
+  if [ -n "$only" ] && [[ " $only " != *" $name "* ]]; then
+    state[$name]=left_out
   fi
 done
-wait
+
+# Pool: start every job whose dependency has ended while its cores fit, the
+# first in the list first, and always start one when nothing runs
+while :; do
+  for entry in "${entries[@]}"; do
+    read -r name after need _ <<<"$entry"
+    [ "${state[$name]}" = waiting ] || continue
+    if [ "$after" != - ] && [ "${state[$after]}" != ended ] && [ "${state[$after]}" != left_out ]; then
+      continue
+    fi
+    if [ "$used" -gt 0 ] && [ $((used + need)) -gt "$jobs" ]; then
+      continue
+    fi
+    if [[ "$name" == build:* ]] && [ "$wide_running" -ge "$wide_builds" ]; then
+      continue
+    fi
+    # shellcheck disable=SC2086
+    run_suite $entry &
+    job_of[$!]=$name
+    cores[$name]=$need
+    state[$name]=running
+    used=$((used + need))
+    [[ "$name" == build:* ]] && wide_running=$((wide_running + 1))
+    echo "start $name at $SECONDS s"
+  done
+  [ "$used" -gt 0 ] || break
+  wait -n -p finished
+  name=${job_of[$finished]}
+  state[$name]=ended
+  used=$((used - cores[$name]))
+  [[ "$name" == build:* ]] && wide_running=$((wide_running - 1))
+  echo "end $name at $SECONDS s"
+done
 
 passed=0
 failed=0
 unexpected=0
-for entry in "${suites[@]}"; do
-  read -r name dir target <<<"$entry"
-  log="$build/logs/$name.log"
-  closing=$(grep -E "^[A-Za-z0-9_]+: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
+left_out=0
+for entry in "${entries[@]}"; do
+  read -r name _ <<<"$entry"
+  suite=${name%%:*}
+  log="$build/logs/${name//:/_}.log"
+  if [ "${state[$name]}" = left_out ]; then
+    echo "$name: left out (ONLY)"
+    left_out=$((left_out + 1))
+    continue
+  fi
+  if [ "${state[$name]}" != ended ] || [ ! -f "$log" ]; then
+    echo "$name: never ran"
+    failed=$((failed + 1))
+    unexpected=$((unexpected + 1))
+    continue
+  fi
   status=$(sed -n 's/^exit status \([0-9]*\) after \([0-9]*\) s$/\1/p' "$log" | tail -n 1)
   seconds=$(sed -n 's/^exit status [0-9]* after \([0-9]*\) s$/\1/p' "$log" | tail -n 1)
+
+  # A build has no tests of its own, and its runs fail if it does
+  if [ "$suite" = build ]; then
+    if [ "${status:-1}" -eq 0 ]; then
+      echo "$name: built (${seconds:-?} s)"
+    else
+      echo "$name: build failed (exit ${status:-none}); last lines of its log:"
+      tail -n 15 "$log" | sed 's/^/  /'
+      failed=$((failed + 1))
+      unexpected=$((unexpected + 1))
+    fi
+    continue
+  fi
+
+  closing=$(grep -E "^[A-Za-z0-9_]+: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
   if [ -z "$closing" ]; then
     echo "$name: no closing line (exit ${status:-none}); last lines of its log:"
     tail -n 15 "$log" | sed 's/^/  /'
@@ -74,7 +161,7 @@ for entry in "${suites[@]}"; do
     unexpected=$((unexpected + 1))
     continue
   fi
-  echo "$closing (${seconds:-?} s)"
+  echo "$name: ${closing#*: } (${seconds:-?} s)"
   p=$(sed -E 's/^[^:]*: ([0-9]+) passed.*/\1/' <<<"$closing")
   f=$(sed -E 's/.* ([0-9]+) failed.*/\1/' <<<"$closing")
   passed=$((passed + p))
@@ -85,9 +172,9 @@ for entry in "${suites[@]}"; do
   while IFS= read -r line; do
     named=$((named + 1))
     listed=0
-    while read -r suite text; do
-      case "$suite" in "" | \#*) continue ;; esac
-      if [ "$suite" = "$name" ] && grep -qF -- "$text" <<<"$line"; then
+    while read -r known_suite text; do
+      case "$known_suite" in "" | \#*) continue ;; esac
+      if [ "$known_suite" = "$suite" ] && grep -qF -- "$text" <<<"$line"; then
         listed=1
       fi
     done <"$known"
@@ -98,8 +185,8 @@ for entry in "${suites[@]}"; do
       unexpected=$((unexpected + 1))
     fi
   done < <(grep -wE "FAIL" "$log" | grep -vE "^[[:space:]]" | sort -u | cut -c1-160)
-  if [ "$f" -gt 0 ] && [ "$named" -eq 0 ]; then
-    echo "  $name reports failures without naming them"
+  if [ "$f" -gt "$named" ]; then
+    echo "  $name reports $f failures but names $named"
     unexpected=$((unexpected + 1))
   fi
   if [ "${status:-1}" -ne 0 ] && [ "$f" -eq 0 ]; then
@@ -108,6 +195,9 @@ for entry in "${suites[@]}"; do
   fi
 done
 
+if [ "$left_out" -gt 0 ]; then
+  echo "run_tests: partial run, $left_out of ${#entries[@]} jobs left out"
+fi
 echo "tests: $passed passed, $failed failed"
 if [ "$unexpected" -ne 0 ]; then
   echo "run_tests: $unexpected unexpected failure(s)"
