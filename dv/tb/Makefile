@@ -29,6 +29,9 @@ params_l4_noml := 4 0 1 1
 params_l4_nocross := 4 1 0 1
 params_l4_notrk := 4 1 1 0
 params_l128 := 128 1 1 1
+params_l128_noml := 128 0 1 1
+params_l128_nocross := 128 1 0 1
+params_l128_notrk := 128 1 1 0
 PARAMS := $(params_$(VARIANT))
 ifeq ($(PARAMS),)
 $(error unknown VARIANT $(VARIANT))
@@ -42,6 +45,11 @@ VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	--top-module lth_tb_top --timescale 1ns/1ps -j $(JOBS) -MAKEFLAGS "OPT_FAST=$(OPT) OPT_SLOW=-O0" \
 	-CFLAGS "-std=c++17 -O1 -I$(MODEL_DIR)" -I$(TB_DIR) -y $(REPO_DIR)/rtl
 
+# The full-width builds verilate each per-lane block once and reuse it in
+# every lane, which cuts their compile to a fraction
+HIER ?= $(if $(filter 128,$(word 1,$(PARAMS))),1,0)
+HIER_FLAGS := $(if $(filter 1,$(HIER)),--hierarchical $(TB_DIR)/hier.vlt)
+
 SIM := $(BUILD_DIR)/Vlth_tb_top
 RTL_SOURCES := $(addprefix $(REPO_DIR)/,$(shell cat $(DUT_F) 2>/dev/null | grep -v '^\s*$$'))
 TB_SOURCES := $(MODEL_DIR)/lth_model_dpi_pkg.sv $(TB_DIR)/lth_tb_pkg.sv $(TB_DIR)/lth_tb_top.sv \
@@ -52,9 +60,10 @@ MODEL_SOURCES := $(MODEL_DIR)/lth_model.cpp $(MODEL_DIR)/lth_model_dpi.cpp
 
 build: $(SIM)
 
-$(SIM): $(RTL_SOURCES) $(CHECKERS) $(TB_SOURCES) $(MODEL_SOURCES) $(MODEL_DIR)/lth_model.h $(EXTRA_SOURCES)
+$(SIM): $(RTL_SOURCES) $(CHECKERS) $(TB_SOURCES) $(MODEL_SOURCES) $(MODEL_DIR)/lth_model.h $(EXTRA_SOURCES) \
+		$(TB_DIR)/hier.vlt
 	@mkdir -p $(BUILD_DIR)
-	cd $(REPO_DIR) && $(VERILATOR) $(VFLAGS) $(GFLAGS) --Mdir $(BUILD_DIR) \
+	cd $(REPO_DIR) && $(VERILATOR) $(VFLAGS) $(GFLAGS) $(HIER_FLAGS) --Mdir $(BUILD_DIR) \
 		-f $(DUT_F) $(CHECKERS) $(MODEL_DIR)/lth_model_dpi_pkg.sv \
 		$(TB_DIR)/lth_tb_pkg.sv $(TB_DIR)/lth_tb_top.sv \
 		$(MODEL_SOURCES) $(EXTRA_SOURCES) > $(BUILD_DIR)/build.log 2>&1 \
@@ -63,16 +72,35 @@ $(SIM): $(RTL_SOURCES) $(CHECKERS) $(TB_SOURCES) $(MODEL_SOURCES) $(MODEL_DIR)/l
 run: $(SIM)
 	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS)
 
-# One line per test in the case list: variant, test, seed
+# One line per test in the case list: variant, test, seed. VARIANTS picks
+# some variants of the list, separated by commas. With PREBUILT=1 the
+# binaries must already be up to date, as when the test runner has built
+# them, and a stale or missing one fails its tests instead of being compiled
+# again.
+VARIANTS ?=
+comma := ,
+VARIANT_LIST = $(subst $(comma), ,$(VARIANTS))
+PREBUILT ?= 0
+LOG_DIR ?= $(BUILD_ROOT)/logs
+
 test:
-	@mkdir -p $(BUILD_ROOT)/logs
+	@mkdir -p $(LOG_DIR)
 	@variants=$$(grep -v '^\s*#' $(CASES) | awk 'NF {print $$1}' | sort -u); \
+	if [ -n "$(VARIANTS)" ]; then \
+		variants=$$(for v in $$variants; do case " $(VARIANT_LIST) " in *" $$v "*) echo $$v;; esac; done); \
+		[ -n "$$variants" ] || { echo "FAIL: no case of $(VARIANT_LIST) in $(CASES)"; echo "top: 0 passed, 1 failed"; exit 1; }; \
+	fi; \
 	failed_builds=""; \
 	for v in $$variants; do \
-		$(MAKE) --no-print-directory -s build VARIANT=$$v JOBS=$(JOBS) || failed_builds="$$failed_builds $$v"; \
+		if [ "$(PREBUILT)" = 1 ]; then \
+			$(MAKE) --no-print-directory -s -q VARIANT=$$v $(BUILD_ROOT)/$$v/Vlth_tb_top || failed_builds="$$failed_builds $$v"; \
+		else \
+			$(MAKE) --no-print-directory -s build VARIANT=$$v JOBS=$(JOBS) || failed_builds="$$failed_builds $$v"; \
+		fi; \
 	done; \
 	grep -v '^\s*#' $(CASES) | awk 'NF' | while read v t s; do \
-		log=$(BUILD_ROOT)/logs/$$v.$$t.$$s.log; \
+		case " $$variants " in *" $$v "*) ;; *) continue;; esac; \
+		log=$(LOG_DIR)/$$v.$$t.$$s.log; \
 		case " $$failed_builds " in *" $$v "*) echo "TEST $$t seed $$s: FAIL (build $$v)" > $$log; \
 			echo "$$v $$t $$s FAIL build"; continue;; esac; \
 		if timeout 600 $(BUILD_ROOT)/$$v/Vlth_tb_top +verilator+rand+reset+2 +verilator+seed+$$s \
@@ -81,13 +109,13 @@ test:
 		else \
 			echo "$$v $$t $$s FAIL"; grep -m1 "^FAIL\|Error\|error" $$log | sed 's/^/  /'; \
 		fi; \
-	done | tee $(BUILD_ROOT)/logs/summary.txt; \
-	passed=$$(grep -c "^[^ ].* PASS$$" $(BUILD_ROOT)/logs/summary.txt); \
-	failed=$$(grep -c "^[^ ].* FAIL" $(BUILD_ROOT)/logs/summary.txt); \
+	done | tee $(LOG_DIR)/summary.txt; \
+	passed=$$(grep -c "^[^ ].* PASS$$" $(LOG_DIR)/summary.txt); \
+	failed=$$(grep -c "^[^ ].* FAIL" $(LOG_DIR)/summary.txt); \
 	echo "top: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
-# The LANES = 128 build takes far longer to compile than the whole main list
+# The LANES = 128 builds take far longer to compile than the whole main list
 test-wide:
 	$(MAKE) --no-print-directory test CASES=$(WIDE_CASES)
 
