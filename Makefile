@@ -22,10 +22,19 @@ ELAB_LANES ?= 16
 
 all: ci
 
+# Every part runs even when an earlier one fails, and ci fails if any did.
+# The mutants need no full-width build, so they run beside the test suites,
+# which spend most of their time waiting on the full-width compiles.
+CI_MUTANT_ROWS ?= $(shell echo $$(( $(JOBS) / 4 > 1 ? $(JOBS) / 4 : 1 )))
+
 ci:
-	$(MAKE) -j$(JOBS) lint elab
-	$(MAKE) test
-	$(MAKE) mutants
+	@failed=""; \
+	$(MAKE) -j$(JOBS) lint elab || failed="$$failed lint-elab"; \
+	MUTANTS_JOBS=$(CI_MUTANT_ROWS) $(MAKE) -k -j2 test mutants || failed="$$failed test-mutants"; \
+	$(MAKE) coverage || failed="$$failed coverage"; \
+	$(MAKE) formal || failed="$$failed formal"; \
+	if [ -n "$$failed" ]; then echo "ci: failed in$$failed"; exit 1; fi; \
+	echo "ci: every part passed"
 
 lint: $(addprefix lint-,$(BUILDS))
 
