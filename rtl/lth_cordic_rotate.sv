@@ -127,31 +127,19 @@ module lth_cordic_rotate #(
     end
   end
 
-  // Valid pipeline
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= (valid_q << 1) | LATENCY'(in_valid);
-    end
-  end
-
-  // Stage registers
-  for (genvar s = 0; s < LATENCY - 1; s++) begin : g_register
-    logic enable;
-
-    if (s == 0) begin : g_first
-      assign enable = in_valid;
-    end else begin : g_next
-      assign enable = valid_q[s-1];
-    end
-
-    always_ff @(posedge clk) begin
-      if (enable) begin
-        stage_q[s] <= after[s];
-      end
-    end
-  end
+  // Valid pipeline and stage registers
+  lth_cordic_stages #(
+      .state_t  (state_t),
+      .LATENCY  (LATENCY),
+      .REGISTERS(LATENCY - 1)
+  ) u_stages (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_after (after[0:LATENCY-2]),
+      .out_stage(stage_q),
+      .out_valid(valid_q)
+  );
 
   // Round into the output register
   always_ff @(posedge clk) begin

@@ -90,29 +90,18 @@ module lth_cordic_vector #(
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= (valid_q << 1) | LATENCY'(in_valid);
-    end
-  end
-
-  for (genvar s = 0; s < LATENCY; s++) begin : g_register
-    logic enable;
-
-    if (s == 0) begin : g_first
-      assign enable = in_valid;
-    end else begin : g_next
-      assign enable = valid_q[s-1];
-    end
-
-    always_ff @(posedge clk) begin
-      if (enable) begin
-        stage_q[s] <= after[s];
-      end
-    end
-  end
+  // Valid pipeline and stage registers
+  lth_cordic_stages #(
+      .state_t(state_t),
+      .LATENCY(LATENCY)
+  ) u_stages (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_after (after),
+      .out_stage(stage_q),
+      .out_valid(valid_q)
+  );
 
   assign out_valid = valid_q[LATENCY-1];
   assign out_angle = stage_q[LATENCY-1].zero ? OFFSET : stage_q[LATENCY-1].z;

@@ -3,6 +3,7 @@ rtl/lth_beat_hold.sv
 rtl/lth_delay_mem.sv
 rtl/lth_norm.sv
 rtl/lth_trig_rom.sv
+rtl/lth_cordic_stages.sv
 rtl/lth_cordic_vector.sv
 rtl/lth_cordic_rotate.sv
 rtl/lth_cordic_paired.sv

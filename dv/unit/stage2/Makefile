@@ -10,6 +10,7 @@ RTL := $(ROOT)/rtl/lth_pkg.sv \
        $(ROOT)/rtl/lth_delay_mem.sv \
        $(ROOT)/rtl/lth_norm.sv \
        $(ROOT)/rtl/lth_window_sum.sv \
+       $(ROOT)/rtl/lth_cordic_stages.sv \
        $(ROOT)/rtl/lth_cordic_rotate.sv \
        $(ROOT)/rtl/lth_cordic_paired.sv \
        $(ROOT)/rtl/lth_slicer.sv \
