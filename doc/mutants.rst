@@ -93,7 +93,8 @@ its row runs the matching build instead (``l8_no_tracker`` for the tracker,
      - top level ``l4``, test ``gaps`` (``commit`` for mark lines), seed 1
    * - ``lth_freq_tracker.sv``
      - tracker testbench, ``l8``
-   * - ``lth_stage1.sv``, ``lth_stage1_term.sv``, ``lth_cordic_vector.sv``
+   * - ``lth_stage1.sv``, ``lth_stage1_term.sv``, ``lth_cordic_vector.sv``,
+       ``lth_cordic_stages.sv``
      - stage-1 testbench, ``LANES = 4``
    * - ``lth_window_sum.sv``
      - window-sum testbench, ``LANES = 8``, stage-1 widths
@@ -123,7 +124,9 @@ moved but occurs exactly once in the file, the fault goes there. Each distinct
 test is also run once without a fault, and a row whose test fails unmutated is
 not run. Rows run in parallel, up to ``nproc`` at a time, with two build jobs
 each. The copies are compiled without C++ optimization, which makes a build
-about three times faster and costs little on runs this short.
+about three times faster and costs little on runs this short. Under ``make ci``
+the mutants run beside the test suites, one row for every four cores
+(``MUTANTS_JOBS``).
 
 .. list-table::
    :header-rows: 1
@@ -182,3 +185,20 @@ identical CORDIC valid pipelines fed by one input, and the stage-2 checker
 asserts on every cycle that all copies agree, so the fault cannot change any
 output. It is waived with that reason in ``dv/mutants/waivers.txt``. This is
 an argument from the RTL, not an eqy proof, which was not run.
+
+When the three CORDICs began to share their valid pipeline and stage
+registers (``lth_cordic_stages.sv``), the enable line of m09 moved into that
+module with its text unchanged. The row follows its line there and keeps its
+stage-1 test, and no row left the table. The fault now reaches the pipelines
+of all three CORDICs, although only the stage-1 testbench runs it. The four
+CORDIC rows were run again after the move (``MUTANTS_ONLY="m07 m08 m09 m15"``,
+2 parallel rows), and all four were killed.
+
+======== ================================= ========
+Row      Line                              Result
+======== ================================= ========
+m07      ``lth_cordic_vector.sv:51``       killed
+m08      ``lth_cordic_vector.sv:80``       killed
+m09      ``lth_cordic_stages.sv:35``       killed
+m15      ``lth_cordic_rotate.sv:116``      killed
+======== ================================= ========
