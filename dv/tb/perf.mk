@@ -23,10 +23,15 @@ perf-build:
 
 # One line per test in the case list: build, test, seed. The erfc checks
 # read the figure file that their EVM run wrote, so they go with the default
-# build. BUILDS picks some builds of the list. REUSE=1 runs the binaries as
-# they stand, which saves the long LANES=128 compiles while iterating, and
-# PREBUILT=1 runs them only if they are up to date and fails them otherwise.
+# build. BUILDS picks some builds of the list. TESTS and EXCLUDE, extended
+# regular expressions, pick tests by name and leave some out, so that one
+# pattern can split the list in two. An erfc check needs its EVM run in the
+# same pick. REUSE=1 runs the binaries as they stand, which saves the long
+# LANES=128 compiles while iterating, and PREBUILT=1 runs them only if they are
+# up to date and fails them otherwise.
 BUILDS ?= default noml
+TESTS ?= .
+EXCLUDE ?=
 REUSE ?= 0
 PREBUILT ?= 0
 
@@ -51,6 +56,8 @@ perf:
 	grep -v '^\s*#' $(CASES) | awk 'NF' | while read b t s; do \
 		case "$$b" in erfc) b_run=default;; *) b_run=$$b;; esac; \
 		case " $$builds " in *" $$b_run "*) ;; *) continue;; esac; \
+		echo "$$t" | grep -qE '$(TESTS)' || continue; \
+		if [ -n '$(EXCLUDE)' ] && echo "$$t" | grep -qE '$(EXCLUDE)'; then continue; fi; \
 		log=$(LOG_DIR)/$$t.log; \
 		case $$b in default) sim=$(call sim,default);; noml) sim=$(call sim,noml);; *) sim=;; esac; \
 		if [ "$$b" = erfc ]; then \
@@ -76,6 +83,9 @@ perf:
 	done | tee $(LOG_DIR)/summary.txt; \
 	passed=$$(grep -c "^PASS " $(LOG_DIR)/summary.txt); \
 	failed=$$(grep -c "^FAIL " $(LOG_DIR)/summary.txt); \
+	if [ $$((passed + failed)) -eq 0 ]; then \
+		echo "FAIL no case of $(BUILDS) matches $(TESTS)"; failed=1; \
+	fi; \
 	echo "perf: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
