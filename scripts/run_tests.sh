@@ -9,8 +9,11 @@ set -uo pipefail
 build=$(realpath -m "${1:-build}")
 jobs=${2:-2}
 # Each LANES = 128 build compiles with half the cores. WIDE_BUILDS of them
-# may run at once, because each needs a few GB while it verilates.
+# may run at once, because each needs a few GB while it verilates. The pool
+# books a build at half its compile jobs, because its first minutes in
+# Verilator run on one core and the small suites fill the rest.
 wide_jobs=$(( jobs / 2 > 2 ? jobs / 2 : 2 ))
+wide_share=$(( wide_jobs / 2 ))
 wide_builds=${WIDE_BUILDS:-2}
 wide=$build/wide
 mkdir -p "$build/logs"
@@ -20,10 +23,10 @@ mkdir -p "$build/logs"
 # name. Long poles come first: the full-width builds, then the runs on their
 # binaries, which start as soon as their build is done.
 entries=(
-  "build:l128 - $wide_jobs dv/tb build VARIANT=l128"
-  "build:l128_noml - $wide_jobs dv/tb build VARIANT=l128_noml"
-  "build:l128_nocross - $wide_jobs dv/tb build VARIANT=l128_nocross"
-  "build:l128_notrk - $wide_jobs dv/tb build VARIANT=l128_notrk"
+  "build:l128 - $wide_share dv/tb build VARIANT=l128"
+  "build:l128_noml - $wide_share dv/tb build VARIANT=l128_noml"
+  "build:l128_nocross - $wide_share dv/tb build VARIANT=l128_nocross"
+  "build:l128_notrk - $wide_share dv/tb build VARIANT=l128_notrk"
   "perf:ber build:l128 1 dv/perf test BUILDS=default TESTS=^(ber|slips)_"
   "perf:evm build:l128 1 dv/perf test BUILDS=default EXCLUDE=^(ber|slips)_"
   "top_wide:l128 build:l128 1 dv/tb test-wide VARIANTS=l128"
