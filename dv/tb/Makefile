@@ -90,6 +90,7 @@ test:
 		variants=$$(for v in $$variants; do case " $(VARIANT_LIST) " in *" $$v "*) echo $$v;; esac; done); \
 		[ -n "$$variants" ] || { echo "FAIL: no case of $(VARIANT_LIST) in $(CASES)"; echo "top: 0 passed, 1 failed"; exit 1; }; \
 	fi; \
+	variants=$$(echo $$variants); \
 	failed_builds=""; \
 	for v in $$variants; do \
 		if [ "$(PREBUILT)" = 1 ]; then \
@@ -112,6 +113,7 @@ test:
 	done | tee $(LOG_DIR)/summary.txt; \
 	passed=$$(grep -c "^[^ ].* PASS$$" $(LOG_DIR)/summary.txt); \
 	failed=$$(grep -c "^[^ ].* FAIL" $(LOG_DIR)/summary.txt); \
+	if [ $$((passed + failed)) -eq 0 ]; then echo "FAIL: no test ran"; failed=1; fi; \
 	echo "top: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
