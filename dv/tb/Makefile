@@ -46,7 +46,7 @@ VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	-CFLAGS "-std=c++17 -O1 -I$(MODEL_DIR)" -I$(TB_DIR) -y $(REPO_DIR)/rtl
 
 # The full-width builds verilate each per-lane block once and reuse it in
-# every lane, which halves the C++ they compile
+# every lane, which cuts the C++ they compile
 HIER ?= $(if $(filter 128,$(word 1,$(PARAMS))),1,0)
 HIER_FLAGS := $(if $(filter 1,$(HIER)),--hierarchical $(TB_DIR)/hier.vlt)
 
