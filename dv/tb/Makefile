@@ -8,6 +8,10 @@ WIDE_CASES := $(REPO_DIR)/dv/tests/cases/top_tests_l128.txt
 
 VERILATOR ?= verilator
 OPT ?= -O0
+# C++ optimization of every file of a build, the model included. Without it a
+# full-width build compiles in about 60% of the CPU time, but its runs take
+# several times longer.
+COPT ?= -O1
 JOBS ?= 2
 VARIANT ?= l16
 BUILD_ROOT ?= $(REPO_DIR)/build/tb
@@ -43,7 +47,7 @@ GFLAGS := -GLANES=$(word 1,$(PARAMS)) -GHAS_ML=$(word 2,$(PARAMS)) \
 VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-DECLFILENAME \
 	--top-module lth_tb_top --timescale 1ns/1ps -j $(JOBS) -MAKEFLAGS "OPT_FAST=$(OPT) OPT_SLOW=-O0" \
-	-CFLAGS "-std=c++17 -O1 -I$(MODEL_DIR)" -I$(TB_DIR) -y $(REPO_DIR)/rtl
+	-CFLAGS "-std=c++17 $(COPT) -I$(MODEL_DIR)" -I$(TB_DIR) -y $(REPO_DIR)/rtl
 
 # The full-width builds verilate each per-lane block once and reuse it in
 # every lane, which cuts the C++ they compile
