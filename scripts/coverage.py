@@ -103,7 +103,8 @@ def run_top(variant, cases, build, dat_dir, jobs):
     with open(log, "w") as handle:
         status = subprocess.call(
             ["make", "-C", os.path.join(ROOT, "dv/tb"), "build", f"VARIANT={variant}",
-             f"BUILD_ROOT={root}", f"JOBS={jobs}", f"COVERAGE_FLAGS={FLAGS}"],
+             f"BUILD_ROOT={root}", f"JOBS={jobs}", f"COVERAGE_FLAGS={FLAGS}",
+             "COPT=-O0"],
             stdout=handle, stderr=subprocess.STDOUT)
     built = time.time() - start
     if status != 0:
