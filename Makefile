@@ -17,7 +17,7 @@ params_no_tracker := HAS_TRACKER=0
 # and every generate branch that depends on the build options is still read.
 ELAB_LANES ?= 16
 
-.PHONY: all ci lint elab test synth-lane formal mutants clean \
+.PHONY: all ci lint elab test synth synth-lane formal mutants clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -53,6 +53,9 @@ test:
 
 formal:
 	$(MAKE) -C dv/formal/unwrap formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal_unwrap
+
+synth:
+	scripts/synth.sh $(BUILD_DIR)/synth
 
 synth-lane:
 	scripts/synth_lane.sh $(BUILD_DIR)/synth_lane
