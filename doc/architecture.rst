@@ -211,3 +211,37 @@ pure integrator is stable below a gain of ``2 * sin(pi / (2 * (2D + 1)))``,
 which is 0.048 at ``D = 32``. The smallest legal ``KI`` gives 1/64 and the
 smallest legal ``KP`` gives a proportional gain of 1/2, and a loop simulation
 of the two together settles without overshoot beyond a few percent.
+
+Synthesis and timing
+--------------------
+
+``make synth`` maps the RTL onto ASAP7 cells with Yosys (slang front end,
+through the synthesis step of the OpenROAD flow) and times every netlist in
+OpenSTA with the slow-corner NLDM libraries at 2,083 ps. The constraint file
+``syn/constraint.sdc`` gives every port a maximum delay of 20% and a minimum
+delay of 5% of the period. The reset is not timed there, because it reaches
+the flops as one unbuffered net until the reset tree is built in layout.
+
+The whole block at 128 lanes is several million cells, which a single Yosys
+run on an 8 GB machine cannot hold, so the jobs of ``syn/synth_jobs.txt``
+split it as follows:
+
+- Lane blocks: one lane of each per-lane chain at full width between
+  registers (the CORDICs, the stage-1 term, the slicer and the
+  normalization).
+- The slip corrector at ``LANES = 4`` on its own, for its lane logic and the
+  phase-error term of lane 0.
+- Shared blocks at 128 lanes: the unwrapper with its prefix, the frequency
+  tracker, the registers, the pilot vote and both window sums.
+- ``lth_cpr`` at ``LANES = 4`` in each of the four shipped builds, with its
+  units kept as modules, which gives cells and worst slack per unit and times
+  the paths between units.
+
+The delay lines stay flops at these sizes, so the flow's memory limit is
+raised to 16,384 bits. Logic that grows with the lane index, such as the
+``i*W`` ramps of stage 1, stage 2 and the slip corrector, is timed at lane 3
+only, and nets whose fan-out grows with ``LANES`` are seen at their 4-lane
+load. The netlists are neither buffered nor placed, which is left to layout.
+A 128-lane slip corrector with all but two lanes tied off was tried as a lane
+slice, but Yosys does not prune the idle lanes before technology mapping and
+ran out of memory.

@@ -6,6 +6,7 @@ out=$(realpath -m "${1:-build/synth}")
 shift || true
 repo=$(pwd)
 selected=("$@")
+jobs_file=${SYNTH_JOBS:-syn/synth_jobs.txt}
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 
 # Yosys's abc stalls on a dumb terminal or a long temporary path
@@ -138,7 +139,7 @@ TCL
     fi
     printf "%-18s %-22s %-44s %-16s %9s %10s\n" "$job" "$top" "$params" "$unit" "$unit_cells" "$unit_wns" >>"$summary"
   done
-done <syn/synth_jobs.txt
+done <"$jobs_file"
 
 elapsed=$(($(date +%s) - started))
 printf "\nwall time %d s, peak memory of one tool run %d MB\n" "$elapsed" $((peak_kb / 1024)) >>"$summary"
