@@ -359,19 +359,76 @@ module lth_slip
   end
 
   // Lane-0 phase-error term
+  // The decision of lane 0 is formed a cycle early for all four slip turns,
+  // so that the cross product and its square get a cycle each. A marked beat
+  // meets its new thresholds at cycle 50; we capture them from the active
+  // configuration a cycle ahead, which holds still until the marked beat leaves.
+  threshold_t threshold_early;
+  lth_mod_e mod_early;
   lth_pol_stats_t [POLS-1:0] stats_with_var;
 
+  always_ff @(posedge clk) begin
+    if (valid[48] && mark[48]) begin
+      threshold_early <= threshold_next;
+      mod_early <= regs_all_cfg.mod;
+    end
+  end
+
   for (genvar pol = 0; pol < POLS; pol++) begin : g_var_pol
+    threshold_t threshold_beat;
+    lth_mod_e mod_beat;
+    lth_dec_t [3:0] candidate_dec;
+    lth_dec_t [3:0] candidate_dec_s50;
+    lth_dec_t dec_s50;
     logic signed [CROSS_W-1:0] real_term;
     logic signed [CROSS_W-1:0] imag_term;
-    logic signed [CROSS_W-1:0] cross_product;
+    logic signed [CROSS_W-1:0] cross_product_s51;
     logic [VAR_TERM_W-1:0] cross_square;
 
-    assign real_term = CROSS_W'(dec_s51[pol][0].re) * CROSS_W'(sym_s51[pol][0].im);
-    assign imag_term = CROSS_W'(dec_s51[pol][0].im) * CROSS_W'(sym_s51[pol][0].re);
-    assign cross_product = real_term - imag_term;
+    assign threshold_beat = (valid[49] && mark[49]) ? threshold_early : threshold_s50[pol][0];
+    assign mod_beat = (valid[49] && mark[49]) ? mod_early : mod_s50;
+
+    for (genvar turn = 0; turn < 4; turn++) begin : g_turn
+      lth_sym_t candidate_sym;
+      logic signed [Y_W-1:0] candidate_re;
+      logic signed [Y_W-1:0] candidate_im;
+
+      assign candidate_sym = turn_back(sym_s49[pol][0], quad_t'(turn));
+      assign candidate_re  = Y_W'(candidate_sym.re) <<< Y_FRAC;
+      assign candidate_im  = Y_W'(candidate_sym.im) <<< Y_FRAC;
+
+      lth_slicer #(
+          .HAS_CROSS(HAS_CROSS),
+          .IN_W(Y_W),
+          .TH_W(THRESHOLD_W)
+      ) u_slicer (
+          .in_re(candidate_re),
+          .in_im(candidate_im),
+          .in_threshold(threshold_beat),
+          .in_mod(mod_beat),
+          .out_dec(candidate_dec[turn])
+      );
+    end
+
+    always_ff @(posedge clk) begin
+      if (valid[49]) begin
+        candidate_dec_s50 <= candidate_dec;
+      end
+    end
+
+    // Equals the final decision of lane 0
+    assign dec_s50   = candidate_dec_s50[slip_s50[pol][0]];
+    assign real_term = CROSS_W'(dec_s50.re) * CROSS_W'(sym_turned[pol][0].im);
+    assign imag_term = CROSS_W'(dec_s50.im) * CROSS_W'(sym_turned[pol][0].re);
+
+    always_ff @(posedge clk) begin
+      if (valid[50]) begin
+        cross_product_s51 <= real_term - imag_term;
+      end
+    end
+
     assign cross_square = VAR_TERM_W'($unsigned(
-        (2 * CROSS_W)'(cross_product) * (2 * CROSS_W)'(cross_product)
+        (2 * CROSS_W)'(cross_product_s51) * (2 * CROSS_W)'(cross_product_s51)
     ));
 
     always_comb begin
