@@ -47,7 +47,9 @@ while read -r job top params; do
   fi
 
   # Delay lines stay flops at the reduced sizes built here, so the memory
-  # limit is raised above the flow's default of 4,096 bits.
+  # limit is raised above the flow's default of 4,096 bits. The adder map is
+  # left empty, because its full-adder extraction ran for over 15 minutes on
+  # the 4-lane slip corrector alone.
   cat >"$work/config.mk" <<MK
 export PLATFORM = asap7
 export DESIGN_NAME = $top
@@ -59,6 +61,7 @@ export SYNTH_CANONICALIZE_TCL = $repo/syn/keep_units.tcl
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_MEMORY_MAX_BITS = 16384
+export ADDER_MAP_FILE =
 export CORNER = WC
 export NUM_CORES = 2
 export WORK_HOME = $work
@@ -119,7 +122,7 @@ TCL
   [ -n "$sta_kb" ] && [ "$sta_kb" -gt "$peak_kb" ] && peak_kb=$sta_kb
 
   # Cell count of the whole job from Yosys, slack from OpenSTA
-  cells=$(awk '/Number of cells/ {n = $NF} /^ *[0-9]+ +[0-9.]+ +cells$/ {n = $1} END {print n}' "$stat" 2>/dev/null || true)
+  cells=$(awk '/Number of cells/ {n = $NF} /^ *[0-9]+ +[0-9.Ee+-]+ +cells$/ {n = $1} END {print n}' "$stat" 2>/dev/null || true)
   wns=$(awk '/^worst slack/ {print $NF}' "$work/sta.log")
   if ! [[ "$cells" =~ ^[0-9]+$ ]] || ! [[ "$wns" =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
     printf "%-18s %-22s %-44s %-16s %9s %10s\n" "$job" "$top" "$params" all "unreadable" "-" >>"$summary"
