@@ -223,7 +223,7 @@ delay of 5% of the period. The reset is not timed there, because it reaches
 the flops as one unbuffered net until the reset tree is built in layout.
 
 The whole block at 128 lanes is several million cells, which a single Yosys
-run on an 8 GB machine cannot hold, so the jobs of ``syn/synth_jobs.txt``
+run cannot hold within 8 GB, so the jobs of ``syn/synth_jobs.txt``
 split it as follows:
 
 - Lane blocks: one lane of each per-lane chain at full width between
