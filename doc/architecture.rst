@@ -127,7 +127,7 @@ Beat hold, window select and subtract                  1      35
 Turn back by ``m``, joint sum                          1      36
 Normalization                                          1      37
 Paired vectoring and rotation, fold and 15 iterations  8      45
-Gain multiply, NCO plus ``P`` phase sum beside it    2 47
+Gain multiply, NCO plus ``P`` phase sum beside it      2      47
 Quadrant turn, pilot quadrant                          1      48
 Serial pilot scan                                      2      50
 Slip turn, final slicer, quarter-turn bits of phase    1      51
