@@ -17,7 +17,7 @@ params_no_tracker := HAS_TRACKER=0
 # and every generate branch that depends on the build options is still read.
 ELAB_LANES ?= 16
 
-.PHONY: all ci lint elab test coverage synth-lane formal mutants pnr clean \
+.PHONY: all ci lint elab test coverage synth synth-lane formal mutants pnr clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -69,6 +69,9 @@ formal:
 	@failed=0; for proof in $(FORMAL_PROOFS); do \
 	  $(MAKE) -C dv/formal/$$proof formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal_$$proof || failed=1; \
 	done; exit $$failed
+
+synth:
+	scripts/synth.sh $(BUILD_DIR)/synth
 
 synth-lane:
 	scripts/synth_lane.sh $(BUILD_DIR)/synth_lane
