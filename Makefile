@@ -57,6 +57,9 @@ formal:
 synth-lane:
 	scripts/synth_lane.sh $(BUILD_DIR)/synth_lane
 
+gate:
+	scripts/gate_check.sh $(BUILD_DIR)/gate
+
 mutants:
 	scripts/mutants.sh $(BUILD_DIR)/mutants
 

@@ -1,0 +1,158 @@
+#!/usr/bin/env bash
+# Gate-level checks of lth_cpr at LANES = 4: synthesis, one top-level test and reset from X
+set -euo pipefail
+
+out=$(realpath -m "${1:-build/gate}")
+repo=$(pwd)
+lanes=4
+test_name=${GATE_TEST:-mods}
+seed=${GATE_SEED:-2}
+jobs=${GATE_JOBS:-2}
+memory_kb=${GATE_MEMORY_KB:-4000000}
+
+: "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
+stdcell="$FLOW_HOME/platforms/asap7/verilog/stdcell"
+for tool in yosys verilator iverilog vvp; do
+  command -v "$tool" >/dev/null || { echo "gate: $tool not found"; exit 1; }
+done
+
+mkdir -p "$out"
+summary="$out/summary.txt"
+: >"$summary"
+
+fail() {
+  echo "gate: $*" | tee -a "$summary"
+  exit 1
+}
+
+seconds_since() {
+  echo $(($(date +%s) - $1))
+}
+
+# Synthesis with the flow's own synth step, flattened
+# The flow counts each lookup of the 512 x 9 trig table as a memory of 4,608
+# bits, so its limit is raised to that size. Writable arrays are held to the
+# flow's default of 4,096 bits by the check after synthesis. Adders are left to
+# the default mapping instead of the flow's Kogge-Stone map, because that map
+# takes Yosys past 3.7 GB at this size.
+ram_bits=4096
+rom_bits=4608
+work="$out/synth"
+mkdir -p "$work"
+cat >"$work/config.mk" <<MK
+export PLATFORM = asap7
+export DESIGN_NAME = lth_cpr
+export DESIGN_NICKNAME = lth_cpr_l$lanes
+export VERILOG_FILES = $(for f in $(cat rtl/lth_cpr.f); do printf "%s " "$repo/$f"; done)
+export VERILOG_TOP_PARAMS = LANES $lanes
+export SDC_FILE = $repo/syn/lane/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export CORNER = WC
+export SYNTH_MEMORY_MAX_BITS = $rom_bits
+export SYNTH_OPERATIONS_ARGS = -booth
+export WORK_HOME = $work
+MK
+
+start=$(date +%s)
+if ! (ulimit -v "$memory_kb" && make -C "$work" -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$work/config.mk" WORK_HOME="$work" synth) >"$work/synth.log" 2>&1; then
+  tail -20 "$work/synth.log"
+  fail "synthesis FAILED (log $work/synth.log)"
+fi
+netlist="$work/results/asap7/lth_cpr_l$lanes/base/1_2_yosys.v"
+[ -s "$netlist" ] || fail "netlist missing ($netlist)"
+echo "synth: LANES=$lanes done in $(seconds_since "$start") s" | tee -a "$summary"
+
+# Writable arrays must be small enough to stay flops, read-only ones are logic
+python3 - "$work/results/asap7/lth_cpr_l$lanes/base/mem.json" "$ram_bits" <<'PY' | tee -a "$summary" || fail "memory check FAILED"
+import json
+import sys
+
+limit = int(sys.argv[2])
+design = json.load(open(sys.argv[1]))
+over = []
+largest = 0
+count = 0
+for module in design["modules"].values():
+    for name, cell in module.get("cells", {}).items():
+        if not cell["type"].startswith("$mem"):
+            continue
+        params = cell["parameters"]
+        bits = int(params["SIZE"], 2) * int(params["WIDTH"], 2)
+        if int(params["WR_PORTS"], 2) == 0:
+            continue
+        count += 1
+        largest = max(largest, bits)
+        if bits > limit:
+            over.append(f"{name} {bits} bits")
+print(f"memories: {count} writable arrays, largest {largest} bits, limit {limit}")
+if over:
+    print("memories over the limit: " + ", ".join(over))
+    sys.exit(1)
+PY
+
+# Netlist under its own name, built only from the platform's standard cells
+gate_netlist="$out/lth_cpr_netlist.v"
+sed 's/^module lth_cpr(/module lth_cpr_netlist(/' "$netlist" >"$gate_netlist"
+[ "$(grep -c '^module lth_cpr_netlist(' "$gate_netlist")" -eq 1 ] || fail "netlist top lth_cpr not found"
+cell_models=("$stdcell"/*RVT*.v "$stdcell/empty.v")
+[ -f "$stdcell/empty.v" ] && [ ${#cell_models[@]} -gt 1 ] || fail "cell models missing in $stdcell"
+grep -ho '^module [A-Za-z0-9_]*' "${cell_models[@]}" | awk '{print $2}' | sort -u >"$out/cell_models.txt"
+awk '$1 ~ /_ASAP7_/ && $2 ~ /^[\\_A-Za-z]/ {print $1}' "$gate_netlist" | sort -u >"$out/cell_types.txt"
+instances=$(awk '$1 ~ /_ASAP7_/ && $2 ~ /^[\\_A-Za-z]/' "$gate_netlist" | wc -l)
+unknown=$(grep -vE '_ASAP7_' <(grep -E '^ +[A-Za-z_][A-Za-z0-9_$]* +[\\_A-Za-z].* \($' "$gate_netlist" | awk '{print $1}' | sort -u) || true)
+missing=$(comm -23 "$out/cell_types.txt" "$out/cell_models.txt")
+[ -z "$unknown" ] || fail "netlist instantiates cells outside the library: $unknown"
+[ -z "$missing" ] || fail "no simulation model for: $missing"
+echo "netlist: $instances cell instances of $(wc -l <"$out/cell_types.txt") types, all in the platform's cell models" |
+  tee -a "$summary"
+
+# Top-level test against the reference model, netlist in place of the RTL
+# Cells stay modules of their own, so Verilator compiles each type once
+{
+  echo '`verilator_config'
+  echo 'lint_off -file "*/stdcell/*"'
+  sed 's/.*/no_inline -module "&"/' "$out/cell_types.txt"
+} >"$out/cells.vlt"
+{
+  echo "$out/cells.vlt"
+  echo "$repo/rtl/lth_pkg.sv"
+  echo "$repo/dv/gate/lth_cpr.sv"
+  echo "$gate_netlist"
+  printf "%s\n" "${cell_models[@]}"
+} >"$out/gate.f"
+start=$(date +%s)
+if ! make -C dv/tb build VARIANT=l4 JOBS="$jobs" BUILD_DIR="$out/tb" DUT_F="$out/gate.f" \
+    RTL_SOURCES="$gate_netlist $repo/dv/gate/lth_cpr.sv" CHECKERS= >"$out/tb_build.log" 2>&1; then
+  tail -20 "$out/tb_build.log"
+  fail "testbench build FAILED (log $out/tb_build.log)"
+fi
+echo "tb build: $(seconds_since "$start") s" | tee -a "$summary"
+
+start=$(date +%s)
+test_log="$out/test_$test_name.log"
+timeout 3600 "$out/tb/Vlth_tb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  +TEST="$test_name" +SEED="$seed" >"$test_log" 2>&1 || true
+result=$(grep -m1 "^TEST $test_name seed $seed: PASS" "$test_log" || true)
+if [ -z "$result" ]; then
+  grep -m3 "FAIL\|Error\|error" "$test_log" || tail -5 "$test_log"
+  fail "test $test_name seed $seed FAILED after $(seconds_since "$start") s (log $test_log)"
+fi
+echo "test: $result, $(seconds_since "$start") s" | tee -a "$summary"
+
+# Reset from X in Icarus with the cell models as they are
+start=$(date +%s)
+if ! iverilog -g2012 -gno-specify -o "$out/reset_tb.vvp" -s lth_gate_reset_tb \
+    dv/gate/lth_gate_reset_tb.sv "$gate_netlist" "${cell_models[@]}" >"$out/reset_build.log" 2>&1; then
+  tail -20 "$out/reset_build.log"
+  fail "Icarus build FAILED (log $out/reset_build.log)"
+fi
+reset_log="$out/reset.log"
+timeout 3600 vvp -n "$out/reset_tb.vvp" >"$reset_log" 2>&1 || true
+grep -E "^(X at|idle:|traffic:|XCHECK)" "$reset_log" || true
+result=$(grep -m1 "^XCHECK PASS" "$reset_log" || true)
+[ -n "$result" ] || fail "reset from X FAILED after $(seconds_since "$start") s (log $reset_log)"
+echo "reset: $result, $(seconds_since "$start") s" | tee -a "$summary"
+
+echo "gate: PASS" | tee -a "$summary"
