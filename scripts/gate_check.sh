@@ -112,7 +112,7 @@ echo "netlist: $instances cell instances of $(wc -l <"$out/cell_types.txt") type
 # Cells stay modules of their own, so Verilator compiles each type once
 {
   echo '`verilator_config'
-  echo 'lint_off -file "*/stdcell/*"'
+  echo 'lint_off -rule SPECIFYIGN -file "*/stdcell/*"'
   sed 's/.*/no_inline -module "&"/' "$out/cell_types.txt"
 } >"$out/cells.vlt"
 {

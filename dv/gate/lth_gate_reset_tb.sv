@@ -79,13 +79,13 @@ module lth_gate_reset_tb;
   integer apb_phase;
   integer transfers;
   integer i;
-  reg checking;
   reg traffic;
 
-  // Sampled mid-cycle, after the rising edge has settled
+  // Sampled mid-cycle, after the rising edge has settled. The first sample is
+  // taken in the falling edge that releases reset.
   always @(negedge clk) begin
     cycle = cycle + 1;
-    if (checking) begin
+    if (cycle >= RESET_CYCLES) begin
       checked = checked + 1;
       if (^control === 1'bx) begin
         unknown = unknown + 1;
@@ -161,7 +161,6 @@ module lth_gate_reset_tb;
     error_cycles = 0;
     beats_sent = 0;
     transfers = 0;
-    checking = 1'b0;
     traffic = 1'b0;
     rst_n = 1'b0;
     in_valid = 1'b0;
@@ -178,7 +177,6 @@ module lth_gate_reset_tb;
 
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n <= 1'b1;
-    checking = 1'b1;
     repeat (IDLE_CYCLES) @(negedge clk);
     $display("idle: %0d cycles checked, %0d with X or Z", checked, unknown);
 
@@ -190,7 +188,7 @@ module lth_gate_reset_tb;
     $display("traffic: %0d beats in, %0d out, %0d frame starts, %0d APB transfers, %0d irq cycles, %0d pslverr cycles",
              beats_sent, valid_beats, frame_starts, transfers, irq_cycles, error_cycles);
     if (unknown == 0 && valid_beats > 0 && valid_beats == beats_sent && error_cycles > 0)
-      $display("XCHECK PASS: %0d cycles checked from the end of reset, no X or Z", checked);
+      $display("XCHECK PASS: %0d cycles checked from the release of reset, no X or Z", checked);
     else
       $display("XCHECK FAIL: %0d of %0d cycles with X or Z", unknown, checked);
     $finish;
