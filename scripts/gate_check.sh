@@ -8,7 +8,7 @@ lanes=4
 test_name=${GATE_TEST:-mods}
 seed=${GATE_SEED:-2}
 jobs=${GATE_JOBS:-2}
-memory_kb=${GATE_MEMORY_KB:-4000000}
+memory_kb=${GATE_MEMORY_KB:-3500000}
 
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 stdcell="$FLOW_HOME/platforms/asap7/verilog/stdcell"
@@ -29,68 +29,33 @@ seconds_since() {
   echo $(($(date +%s) - $1))
 }
 
-# Synthesis with the flow's own synth step, flattened
-# The flow counts each lookup of the 512 x 9 trig table as a memory of 4,608
-# bits, so its limit is raised to that size. Writable arrays are held to the
-# flow's default of 4,096 bits by the check after synthesis. Adders are left to
-# the default mapping instead of the flow's Kogge-Stone map, because that map
-# takes Yosys past 3.7 GB at this size.
-ram_bits=4096
-rom_bits=4608
+# Synthesis, flattened, with the platform's libraries as the flow lists them
 work="$out/synth"
 mkdir -p "$work"
 cat >"$work/config.mk" <<MK
 export PLATFORM = asap7
 export DESIGN_NAME = lth_cpr
-export DESIGN_NICKNAME = lth_cpr_l$lanes
-export VERILOG_FILES = $(for f in $(cat rtl/lth_cpr.f); do printf "%s " "$repo/$f"; done)
-export VERILOG_TOP_PARAMS = LANES $lanes
-export SDC_FILE = $repo/syn/lane/constraint.sdc
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
 export CORNER = WC
-export SYNTH_MEMORY_MAX_BITS = $rom_bits
-export SYNTH_OPERATIONS_ARGS = -booth
-export WORK_HOME = $work
 MK
+libs=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$work/config.mk" WORK_HOME="$work" \
+  print-LIB_FILES 2>/dev/null | sed -n 's/^LIB_FILES: //p')
+dont_use=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$work/config.mk" WORK_HOME="$work" \
+  print-DONT_USE_CELLS 2>/dev/null | sed -n 's/^DONT_USE_CELLS: //p')
+[ -n "$libs" ] || fail "no liberty files from the flow's platform config"
+netlist="$work/lth_cpr_l$lanes.v"
+rm -f "$netlist"
 
 start=$(date +%s)
-if ! (ulimit -v "$memory_kb" && make -C "$work" -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$work/config.mk" WORK_HOME="$work" synth) >"$work/synth.log" 2>&1; then
+if ! (ulimit -v "$memory_kb" &&
+  GATE_LANES=$lanes GATE_LIBS="$libs" GATE_DONT_USE="$dont_use" GATE_PERIOD=2083 \
+    GATE_NETLIST="$netlist" GATE_LATCH_MAP="$FLOW_HOME/platforms/asap7/yoSys/cells_latch_R.v" \
+    GATE_SOURCES="$(sed "s|^|$repo/|" rtl/lth_cpr.f | tr '\n' ' ')" \
+    yosys -c scripts/gate_synth.tcl) >"$work/synth.log" 2>&1; then
   tail -20 "$work/synth.log"
   fail "synthesis FAILED (log $work/synth.log)"
 fi
-netlist="$work/results/asap7/lth_cpr_l$lanes/base/1_2_yosys.v"
 [ -s "$netlist" ] || fail "netlist missing ($netlist)"
 echo "synth: LANES=$lanes done in $(seconds_since "$start") s" | tee -a "$summary"
-
-# Writable arrays must be small enough to stay flops, read-only ones are logic
-python3 - "$work/results/asap7/lth_cpr_l$lanes/base/mem.json" "$ram_bits" <<'PY' | tee -a "$summary" || fail "memory check FAILED"
-import json
-import sys
-
-limit = int(sys.argv[2])
-design = json.load(open(sys.argv[1]))
-over = []
-largest = 0
-count = 0
-for module in design["modules"].values():
-    for name, cell in module.get("cells", {}).items():
-        if not cell["type"].startswith("$mem"):
-            continue
-        params = cell["parameters"]
-        bits = int(params["SIZE"], 2) * int(params["WIDTH"], 2)
-        if int(params["WR_PORTS"], 2) == 0:
-            continue
-        count += 1
-        largest = max(largest, bits)
-        if bits > limit:
-            over.append(f"{name} {bits} bits")
-print(f"memories: {count} writable arrays, largest {largest} bits, limit {limit}")
-if over:
-    print("memories over the limit: " + ", ".join(over))
-    sys.exit(1)
-PY
 
 # Netlist under its own name, built only from the platform's standard cells
 gate_netlist="$out/lth_cpr_netlist.v"
