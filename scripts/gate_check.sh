@@ -43,19 +43,26 @@ dont_use=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$work/config.mk" WORK
   print-DONT_USE_CELLS 2>/dev/null | sed -n 's/^DONT_USE_CELLS: //p')
 [ -n "$libs" ] || fail "no liberty files from the flow's platform config"
 netlist="$work/lth_cpr_l$lanes.v"
-rm -f "$netlist"
 
-start=$(date +%s)
-if ! (ulimit -v "$memory_kb" &&
-  GATE_LANES=$lanes GATE_LIBS="$libs" GATE_DONT_USE="$dont_use" GATE_PERIOD=2083 \
-    GATE_NETLIST="$netlist" GATE_LATCH_MAP="$FLOW_HOME/platforms/asap7/yoSys/cells_latch_R.v" \
-    GATE_SOURCES="$(sed "s|^|$repo/|" rtl/lth_cpr.f | tr '\n' ' ')" \
-    yosys -c scripts/gate_synth.tcl) >"$work/synth.log" 2>&1; then
-  tail -20 "$work/synth.log"
-  fail "synthesis FAILED (log $work/synth.log)"
+# A netlist from an earlier run can be given in GATE_PREBUILT
+if [ -n "${GATE_PREBUILT:-}" ]; then
+  [ -s "$GATE_PREBUILT" ] || fail "GATE_PREBUILT $GATE_PREBUILT not found"
+  cp "$GATE_PREBUILT" "$netlist"
+  echo "synth: netlist taken from $GATE_PREBUILT" | tee -a "$summary"
+else
+  rm -f "$netlist"
+  start=$(date +%s)
+  if ! (ulimit -v "$memory_kb" &&
+    GATE_LANES=$lanes GATE_LIBS="$libs" GATE_DONT_USE="$dont_use" GATE_PERIOD=2083 \
+      GATE_NETLIST="$netlist" GATE_LATCH_MAP="$FLOW_HOME/platforms/asap7/yoSys/cells_latch_R.v" \
+      GATE_SOURCES="$(sed "s|^|$repo/|" rtl/lth_cpr.f | tr '\n' ' ')" \
+      yosys -c scripts/gate_synth.tcl) >"$work/synth.log" 2>&1; then
+    tail -20 "$work/synth.log"
+    fail "synthesis FAILED (log $work/synth.log)"
+  fi
+  [ -s "$netlist" ] || fail "netlist missing ($netlist)"
+  echo "synth: LANES=$lanes done in $(seconds_since "$start") s" | tee -a "$summary"
 fi
-[ -s "$netlist" ] || fail "netlist missing ($netlist)"
-echo "synth: LANES=$lanes done in $(seconds_since "$start") s" | tee -a "$summary"
 
 # Netlist under its own name, built only from the platform's standard cells
 gate_netlist="$out/lth_cpr_netlist.v"
