@@ -76,6 +76,9 @@ synth:
 synth-lane:
 	scripts/synth_lane.sh $(BUILD_DIR)/synth_lane
 
+gate:
+	scripts/gate_check.sh $(BUILD_DIR)/gate
+
 mutants:
 	scripts/mutants.sh $(BUILD_DIR)/mutants
 
