@@ -83,8 +83,9 @@ is:
 ``LATENCY`` is 54 in every build and every mode, and is readable in the
 ``TIMING`` register. With continuous input every beat leaves ``LATENCY``
 cycles after it was accepted. The last two beats before a gap wait for the gap
-to end. ``out_valid`` is 0 in every cycle that presents no beat, and the other
-outputs are then undefined.
+to end. ``out_valid`` is 0 in every cycle that presents no beat, and the data outputs
+are then undefined. ``out_frame_start`` is 0 from reset until the first beat is
+presented and then holds the flag of the last beat presented.
 
 Reset
 -----
@@ -92,8 +93,9 @@ Reset
 ``rst_n`` is asserted asynchronously and must be released synchronously to
 ``clk`` by the integrator's reset synchronizer. While it is low the block
 ignores ``in_valid`` and APB transfers (``pready`` is 1, ``prdata`` is 0,
-``pslverr`` is 0), and ``out_valid`` and ``irq`` are 0. In the first cycle after
-release the block accepts an input beat and an APB transfer.
+``pslverr`` is 0), and ``out_valid``, ``out_frame_start`` and ``irq`` are 0.
+In the first cycle after release the block accepts an input beat and an APB
+transfer.
 
 Reset returns all state to its reset value: the configuration (shadow and
 active copies), the counters and status, the tracker (``base``, integrator,

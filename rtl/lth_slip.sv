@@ -444,8 +444,17 @@ module lth_slip
       out_dec <= dec_s51;
       out_phase <= phase_s51;
       out_pilot <= pilot_s51;
-      out_frame_start <= frame_start_s51;
       slip_regs_stats_s52 <= stats_with_var;
+    end
+  end
+
+  // The frame flag is reset because integrators read it as control, even
+  // between beats
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_frame_start <= 1'b0;
+    end else if (valid[51]) begin
+      out_frame_start <= frame_start_s51;
     end
   end
 
