@@ -17,7 +17,7 @@ params_no_tracker := HAS_TRACKER=0
 # and every generate branch that depends on the build options is still read.
 ELAB_LANES ?= 16
 
-.PHONY: all ci lint elab test coverage synth synth-lane formal mutants pnr clean \
+.PHONY: all ci lint elab test coverage synth synth-lane formal mutants pnr gate clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
