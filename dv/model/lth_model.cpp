@@ -761,7 +761,9 @@ void Model::set_var_log2(int var_log2) { var_log2_ = std::clamp(var_log2, 0, 20)
 
 // Weight table
 
-void a4_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
+double weight_snr_db(double snr_db) { return std::min(snr_db, kWeightSnrCapDb); }
+
+void radius_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
   std::vector<cplx> points;
   const int lmax = mod_lmax(mod);
   const double scale = spacing / 16.0;
@@ -776,35 +778,42 @@ void a4_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
   double es = 0.0;
   for (const cplx& s : points) es += std::norm(s);
   es /= double(points.size());
-  const double n0 = es / std::pow(10.0, snr_db / 10.0);
+  const double sigma = std::sqrt(es / std::pow(10.0, weight_snr_db(snr_db) / 10.0) / 2.0);
 
-  // Fourier cosine coefficient of the log-likelihood around the ring
-  const int steps = 1440;
+  // Mass, mean cos(4a) and mean sin(4a)**2 per bin, on a grid of 0.1 sigma over +/-6 sigma
+  const int steps = 121;
   const double k12 = cordic_gain(12);
-  double a4[kWeights];
-  double largest = 0.0;
-  std::vector<double> exponent(points.size());
-  for (int i = 0; i < kWeights; ++i) {
-    const double r = (i + 0.5) * std::ldexp(1.0, rshift) / k12;
-    double acc = 0.0;
-    for (int k = 0; k < steps; ++k) {
-      const double phi = 2.0 * kPi * k / steps;
-      const cplx x = std::polar(r, phi);
-      double top = -std::numeric_limits<double>::infinity();
-      for (size_t q = 0; q < points.size(); ++q) {
-        exponent[q] = -std::norm(x - points[q]) / n0;
-        top = std::max(top, exponent[q]);
+  double mass[kWeights] = {};
+  double mean[kWeights] = {};
+  double spread[kWeights] = {};
+  double total = 0.0;
+  for (const cplx& s : points)
+    for (int i = 0; i < steps; ++i)
+      for (int j = 0; j < steps; ++j) {
+        const double u = -6.0 + 12.0 * i / (steps - 1);
+        const double v = -6.0 + 12.0 * j / (steps - 1);
+        const double density = std::exp(-(u * u + v * v) / 2.0);
+        const cplx x = s + cplx(u * sigma, v * sigma);
+        const int bin = static_cast<int>(
+            std::min(31.0, std::floor(std::abs(x) * k12 / std::ldexp(1.0, rshift))));
+        const double harmonic = 4.0 * std::arg(x);
+        mass[bin] += density;
+        mean[bin] += density * std::cos(harmonic);
+        spread[bin] += density * std::sin(harmonic) * std::sin(harmonic);
+        total += density;
       }
-      double sum = 0.0;
-      for (double e : exponent) sum += std::exp(e - top);
-      acc += (top + std::log(sum)) * std::cos(4.0 * phi);
-    }
-    a4[i] = 2.0 * acc / steps;
-    largest = std::max(largest, std::fabs(a4[i]));
-  }
 
-  for (int i = 0; i < kWeights; ++i)
-    w[i] = largest > 0.0 ? static_cast<int>(std::round(127.0 * a4[i] / largest)) : 0;
+  // A bin that almost never fills does not set the scale
+  double ratio[kWeights];
+  double largest = 0.0;
+  for (int i = 0; i < kWeights; ++i) {
+    ratio[i] = mass[i] > 0.0 ? mean[i] / std::max(spread[i], 1e-9 * mass[i]) : 0.0;
+    if (mass[i] >= kWeightMassFloor * total) largest = std::max(largest, std::fabs(ratio[i]));
+  }
+  for (int i = 0; i < kWeights; ++i) {
+    const double scaled = largest > 0.0 ? 127.0 * ratio[i] / largest : 0.0;
+    w[i] = static_cast<int>(std::lround(std::clamp(scaled, -127.0, 127.0)));
+  }
 }
 
 }  // namespace lth

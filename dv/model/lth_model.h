@@ -218,7 +218,10 @@ class Model {
   uint32_t status_ = 0;
 };
 
-// Fourth circular harmonic of the log-likelihood per radius bin, scaled to +/-127
-void a4_weights(int mod, double snr_db, int spacing, int rshift, int* w);
+// Weight table: mean over variance of the fourth harmonic per radius bin, scaled to +/-127
+constexpr double kWeightSnrCapDb = 40.0;
+constexpr double kWeightMassFloor = 1e-3;
+double weight_snr_db(double snr_db);
+void radius_weights(int mod, double snr_db, int spacing, int rshift, int* w);
 
 }  // namespace lth

@@ -177,7 +177,7 @@ double wrap14(double d) {
 double to14(double radians) { return radians * 16384.0 / (2.0 * kPi); }
 
 void fill_weights(Settings& s, int mod, double snr_db) {
-  a4_weights(mod, snr_db, s.spacing, s.rshift, s.weight);
+  radius_weights(mod, snr_db, s.spacing, s.rshift, s.weight);
 }
 
 // CORDIC examples worked by hand, n = 4 and G = 2 unless noted
@@ -960,24 +960,35 @@ void test_var() {
   t.expect(var[0] != 0 && var[1] != 0, "monitor never updated");
 }
 
-// A4 table sign on the 16QAM rings
+// Weight table on the 16QAM rings
 
 void test_weights() {
-  Case t("weight table sign");
+  Case t("weight table");
   int w[kWeights];
   const double k12 = cordic_gain(12);
   for (double snr : {12.0, 20.0, 30.0}) {
-    a4_weights(0, snr, 1024, 4, w);
+    radius_weights(0, snr, 1024, 4, w);
     auto bin = [&](double levels) { return static_cast<int>(levels * 64.0 * k12 / 16.0); };
     const int inner = bin(std::sqrt(2.0));
     const int middle = bin(std::sqrt(10.0));
     const int outer = bin(std::sqrt(18.0));
     t.expect(w[inner] < 0 && w[outer] < 0, "snr %g: diagonal rings %d %d", snr, w[inner], w[outer]);
-    t.expect(w[middle] > 0, "snr %g: middle ring %d", snr, w[middle]);
+    t.expect(w[middle] >= 0 && w[middle] < -w[outer], "snr %g: middle ring %d against %d", snr,
+             w[middle], w[outer]);
     int largest = 0;
     for (int v : w) largest = std::max(largest, std::abs(v));
     t.expect(largest == 127, "snr %g: largest %d", snr, largest);
   }
+
+  // Noise is what gives the off-diagonal middle ring any weight
+  radius_weights(0, 12.0, 1024, 4, w);
+  t.expect(w[static_cast<int>(std::sqrt(10.0) * 64.0 * k12 / 16.0)] > 0, "snr 12: middle ring");
+
+  int capped[kWeights];
+  radius_weights(0, 1000.0, 1024, 4, w);
+  radius_weights(0, kWeightSnrCapDb, 1024, 4, capped);
+  for (int i = 0; i < kWeights; ++i)
+    t.expect(w[i] == capped[i], "bin %d: %d at 1000 dB, %d at the cap", i, w[i], capped[i]);
 }
 
 }  // namespace

@@ -184,7 +184,7 @@ class lth_perf_tests extends lth_tests;
 
   //--------------------------------------------------------------------------
   // Link set-up
-  function automatic cfg_t cfg_point(int modulation, int n2);
+  function automatic cfg_t cfg_point(int modulation, int n2, real weight_snr_db);
     cfg_t c;
     int weights[32];
     c = cfg_reset();
@@ -194,7 +194,7 @@ class lth_perf_tests extends lth_tests;
     c.n1 = point_n1;
     c.n2 = n2;
     c.vote = 2;
-    lth_model_weights(modulation, point_snr_db, c.spacing, c.rshift, weights);
+    lth_model_weights(modulation, weight_snr_db, c.spacing, c.rshift, weights);
     for (int i = 0; i < 32; i++) begin
       c.weight[i] = weights[i];
     end
@@ -233,7 +233,7 @@ class lth_perf_tests extends lth_tests;
     int limit;
     longint difference;
     operating_point(modulation);
-    c = cfg_point(modulation, min_int(point_n1, 63));
+    c = cfg_point(modulation, min_int(point_n1, 63), point_snr_db);
     bring_up(c, 64, point_snr_db, point_linewidth);
     laser.phase = 0.0;
     start_watch();
@@ -282,7 +282,9 @@ class lth_perf_tests extends lth_tests;
     longint data_symbols;
     int fd;
     operating_point(modulation);
-    c = cfg_point(modulation, NMAX2);
+    // Without phase noise the longest windows leave the least estimator noise
+    c = cfg_point(modulation, NMAX2, point_snr_db);
+    c.n1 = NMAX1;
     bring_up(c, 64, point_snr_db, 0.0);
     laser.phase = 0.3;
     start_watch();
@@ -389,7 +391,7 @@ class lth_perf_tests extends lth_tests;
     logic [31:0] slip_count[POLS];
 
     operating_point(0);
-    c = cfg_point(0, min_int(point_n1, 63));
+    c = cfg_point(0, min_int(point_n1, 63), point_snr_db);
     bring_up(c, pilot_spacing, point_snr_db, 0.0);
     carrier_phase = 0.0;
 
@@ -514,7 +516,7 @@ class lth_perf_tests extends lth_tests;
     string first_miss;
 
     operating_point(modulation);
-    c = cfg_point(modulation, min_int(point_n1, 63));
+    c = cfg_point(modulation, min_int(point_n1, 63), 1000.0);
     bring_up(c, 16, 1000.0, 0.0);
 
     // The reference sums over the estimate's own window, but an output also
