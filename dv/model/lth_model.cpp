@@ -803,12 +803,13 @@ void radius_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
         total += density;
       }
 
-  // A bin that almost never fills does not set the scale
+  // A bin that almost never fills gets no weight, because its ratio comes from the far tails
   double ratio[kWeights];
   double largest = 0.0;
   for (int i = 0; i < kWeights; ++i) {
-    ratio[i] = mass[i] > 0.0 ? mean[i] / std::max(spread[i], 1e-9 * mass[i]) : 0.0;
-    if (mass[i] >= kWeightMassFloor * total) largest = std::max(largest, std::fabs(ratio[i]));
+    const bool filled = mass[i] >= kWeightMassFloor * total;
+    ratio[i] = filled ? mean[i] / std::max(spread[i], 1e-9 * mass[i]) : 0.0;
+    largest = std::max(largest, std::fabs(ratio[i]));
   }
   for (int i = 0; i < kWeights; ++i) {
     const double scaled = largest > 0.0 ? 127.0 * ratio[i] / largest : 0.0;
