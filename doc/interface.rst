@@ -506,3 +506,88 @@ gain at or below 1/64 and its proportional gain at or below 1/2 with the
 
 The grid half-spacing is the distance of the innermost level from zero: a
 16QAM symbol at level (3, -1) has ``in_sym = (3, -1) * SPACING / 16``.
+
+Link settings
+-------------
+
+The block takes any legal value of ``WEIGHT``, ``RSHIFT``, ``N1`` and ``N2``.
+This section gives the rule by which software derives them for a link, and the
+tests use the same rule. ``SPACING`` is the grid half-spacing of the link and
+``sigma`` the noise standard deviation per axis in input LSBs, from the link's
+Es/N0 and the mean symbol energy of the format at that spacing.
+
+Radius shift
+~~~~~~~~~~~~
+
+Stage 1 puts a symbol of magnitude ``|x|`` (input LSBs) in bin
+``floor(|x| * K_12 / 2**RSHIFT)``, and bin 31 also takes everything beyond.
+``RSHIFT`` is the smallest value for which the outer ring of the format plus
+four ``sigma`` stays below bin 31, that is
+``(R_outer + 4 * sigma) * K_12 < 31 * 2**RSHIFT``. The outer rings are
+``sqrt(18)``, ``sqrt(34)``, ``sqrt(98)`` and ``sqrt(170)`` grid half-spacings
+for 16, 32, 64 and 128QAM. For example 128QAM at ``SPACING = 608`` (38 input
+LSBs) and 26.6 dB has ``R_outer = 495.5`` and ``sigma = 11.4``, which gives
+``RSHIFT = 5``.
+
+Weight table
+~~~~~~~~~~~~
+
+Each bin's weight is the mean of the fourth harmonic of the symbols that fall
+in it, divided by the variance of its quadrature part. With the carrier at
+phase 0, every point of the format equally likely, and complex Gaussian noise
+of ``sigma`` per axis added, the received value ``x`` gives for bin ``i``:
+
+  ``c_i = E[cos(4 * arg x); x in bin i]`` and
+  ``v_i = E[sin(4 * arg x)**2; x in bin i]``,
+
+both taken over all received values. The ratio is ``q_i = c_i / v_i`` for a
+bin that receives at least 0.1% of the symbols, and 0 for any other bin, whose
+ratio would come from the far tails of the noise alone. With ``q_max`` the
+largest ``|q_i|``, ``WEIGHT[i] = round(127 * q_i / q_max)``.
+
+The Es/N0 used is the link's, capped at 40 dB, and a noiseless link uses the
+table of the cap. Toward the cap the table is dominated by the rings whose
+points all lie on the diagonals (levels ``(a, a)``), and the other rings are
+left with a few LSBs at most.
+
+We weight this way because the window sum of a bin has mean ``c_i`` along the
+carrier's fourth harmonic and noise ``v_i`` across it, and weights in
+proportion to ``c_i / v_i`` give the sum the largest ratio of the two. A ring
+whose points all have ``4 * arg`` at a multiple of ``pi``, such as ``(1, 1)`` and
+``(3, 3)`` in 16QAM, adds no noise of its own, while a ring such as ``(3, 1)``
+adds the spread of its points' fourth harmonics. The fourth harmonic of the
+log-likelihood, which a table could also follow, grows without bound outside
+the constellation, so a table scaled to its largest bin leaves the occupied
+rings with a few LSBs of weight.
+
+The reference model evaluates the expectations on a grid of ``0.1 * sigma``
+over ``+/-6 * sigma`` around every point (``radius_weights``).
+
+Windows
+~~~~~~~
+
+With phase noise, ``N1`` follows the operating point (17, 61, 51 and 221 for
+16, 32, 64 and 128QAM at the linewidths of the requirements) and
+``N2 = min(N1, NMAX2)``. With no phase noise, both windows are set to their
+largest legal values, ``N1 = NMAX1`` and ``N2 = NMAX2``, since a longer window
+then only lowers the estimator noise.
+
+Constant-phase accuracy
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With a noiseless input at a constant phase and the settings above,
+``out_phase`` of a symbol must be within one LSB of the phase that the
+quantized samples carry. That reference is the argument of the sum of
+``conj(c_k) * x_k`` over the symbol's own window, where ``c_k`` is the
+transmitted point and ``x_k`` the quantized input, in real arithmetic and
+rounded to 14 bits. The window is ``N2`` in the default build and ``N1`` in a
+build without the ML stage. Only symbols are held to it whose window, and with
+the ML stage the stage-1 windows of every symbol in it, lie at one phase.
+
+A build without the ML stage is held to the same reference, and stage 1 alone
+does not reach it. At the cap the table keeps only the diagonal rings, so the
+estimate follows the quantization of those few points instead of all of them,
+which is worth several LSBs at the outer ring. The term angle ``u`` also steps
+in four output LSBs, and a constant phase puts every diagonal symbol on the
+same step, so that rounding does not average out.
+

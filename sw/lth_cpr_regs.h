@@ -79,7 +79,10 @@
 /* Builds with LANES below 16 reset N1 and N2 to 2*LANES-1 where that is lower */
 #define LTH_CPR_WINDOW_RESET 0x000F0011u
 
-/* SLICER */
+/* SLICER
+ * RSHIFT is the smallest value with (R_outer + 4 * sigma) * 1.64676 < 31 << RSHIFT,
+ * where R_outer is the outer ring (sqrt 18, 34, 98 or 170 half-spacings) and sigma
+ * the noise per axis, both in input LSBs. It is 5 at the operating points. */
 #define LTH_CPR_SLICER_SPACING_SHIFT 0
 #define LTH_CPR_SLICER_SPACING_MASK 0x00003FFFu
 #define LTH_CPR_SLICER_RSHIFT_SHIFT 16
@@ -140,7 +143,12 @@
 #define LTH_CPR_FREQ_LOCK_MASK 0x00010000u
 #define LTH_CPR_FREQ_RESET 0x00000000u
 
-/* Tables */
+/* Tables
+ * WEIGHT[i] is round(127 * q_i / q_max) with q_i = E[cos 4a; bin i] / E[sin^2 4a; bin i]
+ * over the constellation plus Gaussian noise at the link's Es/N0, capped at 40 dB, and
+ * q_i = 0 for a bin that gets under 0.1% of the symbols. Bin i holds
+ * |x| * 1.64676 / 2^RSHIFT in [i, i + 1). Without phase noise, set N1 and N2 to
+ * their largest legal values. */
 #define LTH_CPR_WEIGHT_VALUE_MASK 0x000000FFu
 #define LTH_CPR_WEIGHT_RESET 0x00000000u
 #define LTH_CPR_PILOT_SEQ_VALUE_MASK 0x00000003u
