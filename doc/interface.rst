@@ -532,10 +532,41 @@ LSBs) and 26.6 dB has ``R_outer = 495.5`` and ``sigma = 11.4``, which gives
 Weight table
 ~~~~~~~~~~~~
 
-Each bin's weight is the mean of the fourth harmonic of the symbols that fall
-in it, divided by the variance of its quadrature part. With the carrier at
-phase 0, every point of the format equally likely, and complex Gaussian noise
-of ``sigma`` per axis added, the received value ``x`` gives for bin ``i``:
+The table follows one of two rules, chosen by the format:
+
+======  ==========  =============================
+Format  Rule        Es/N0 used
+======  ==========  =============================
+16QAM   A4          the link's
+32QAM   ratio       the link's, capped at 40 dB
+64QAM   ratio       the link's, capped at 40 dB
+128QAM  ratio       the link's, capped at 40 dB
+======  ==========  =============================
+
+16QAM uses the A4 table because it spreads the weight over all three rings,
+which keeps the stage-1 cycle-slip rate of its short window (``N1 = 17``) low.
+With the ratio table we measured a spurious stage-1 unwrap step that cancelled
+an injected slip before a pilot saw it.
+
+**A4 rule.** Bin ``i`` has the centre radius
+``r_i = (i + 0.5) * 2**RSHIFT / K_12`` in input LSBs. Its weight follows the
+fourth circular harmonic of the log-likelihood on that circle,
+
+  ``a_i = (1 / pi) * integral over phi of L(r_i * exp(j * phi)) * cos(4 * phi)``,
+
+where ``L(x) = log(sum over points c of exp(-|x - c|**2 / N0))``, the sum runs
+over every point of the format and ``N0 = 2 * sigma**2``. With ``a_max`` the
+largest ``|a_i|``, ``WEIGHT[i] = round(127 * a_i / a_max)``. The reference model
+evaluates the integral at 1440 equally spaced angles (``a4_weights``). For
+16QAM at ``SPACING = 1520``, 18.4 dB and ``RSHIFT = 5`` the inner, middle and
+outer rings fall in bins 6, 15 and 20, which get -15, 11 and -24. The largest
+entry (-127) is bin 31, beyond the outer ring.
+
+**Ratio rule.** Each bin's weight is the mean of the fourth harmonic of the
+symbols that fall in it, divided by the variance of its quadrature part. With
+the carrier at phase 0, every point of the format equally likely, and complex
+Gaussian noise of ``sigma`` per axis added, the received value ``x`` gives for
+bin ``i``:
 
   ``c_i = E[cos(4 * arg x); x in bin i]`` and
   ``v_i = E[sin(4 * arg x)**2; x in bin i]``,
@@ -543,34 +574,33 @@ of ``sigma`` per axis added, the received value ``x`` gives for bin ``i``:
 both taken over all received values. The ratio is ``q_i = c_i / v_i`` for a
 bin that receives at least 0.1% of the symbols, and 0 for any other bin, whose
 ratio would come from the far tails of the noise alone. With ``q_max`` the
-largest ``|q_i|``, ``WEIGHT[i] = round(127 * q_i / q_max)``.
-
-The Es/N0 used is the link's, capped at 40 dB, and a noiseless link uses the
-table of the cap. Toward the cap the table is dominated by the rings whose
-points all lie on the diagonals (levels ``(a, a)``), and the other rings are
-left with a few LSBs at most.
+largest ``|q_i|``, ``WEIGHT[i] = round(127 * q_i / q_max)``. A noiseless link
+uses the table of the 40 dB cap. Toward the cap the table is dominated by the
+rings whose points all lie on the diagonals (levels ``(a, a)``), and the other
+rings are left with a few LSBs at most.
 
 We weight this way because the window sum of a bin has mean ``c_i`` along the
 carrier's fourth harmonic and noise ``v_i`` across it, and weights in
 proportion to ``c_i / v_i`` give the sum the largest ratio of the two. A ring
 whose points all have ``4 * arg`` at a multiple of ``pi``, such as ``(1, 1)`` and
-``(3, 3)`` in 16QAM, adds no noise of its own, while a ring such as ``(3, 1)``
-adds the spread of its points' fourth harmonics. The fourth harmonic of the
-log-likelihood, which a table could also follow, grows without bound outside
-the constellation, so a table scaled to its largest bin leaves the occupied
-rings with a few LSBs of weight.
+``(3, 3)``, adds no noise of its own, while a ring such as ``(3, 1)`` adds the
+spread of its points' fourth harmonics. The A4 table grows without bound
+outside the constellation and is scaled to its largest bin, so at 64 and
+128QAM it leaves the occupied rings with a few LSBs of weight.
 
 The reference model evaluates the expectations on a grid of ``0.1 * sigma``
-over ``+/-6 * sigma`` around every point (``radius_weights``).
+over ``+/-6 * sigma`` around every point (``radius_weights``), and
+``link_weights`` picks the rule by format.
 
 Windows
 ~~~~~~~
 
 With phase noise, ``N1`` follows the operating point (17, 61, 51 and 221 for
 16, 32, 64 and 128QAM at the linewidths of the requirements) and
-``N2 = min(N1, NMAX2)``. With no phase noise, both windows are set to their
-largest legal values, ``N1 = NMAX1`` and ``N2 = NMAX2``, since a longer window
-then only lowers the estimator noise.
+``N2 = min(N1, NMAX2)``. With no phase noise, a longer window only lowers the
+estimator noise, so 32, 64 and 128QAM set both windows to their largest legal
+values (``N1 = NMAX1``, ``N2 = NMAX2``). 16QAM stays at ``N1 = 17`` with its
+A4 table and sets only ``N2 = NMAX2``.
 
 Constant-phase accuracy
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -584,10 +614,14 @@ rounded to 14 bits. The window is ``N2`` in the default build and ``N1`` in a
 build without the ML stage. Only symbols are held to it whose window, and with
 the ML stage the stage-1 windows of every symbol in it, lie at one phase.
 
+The 16QAM constant-phase test loads the A4 table of its operating point
+(18.4 dB), and the other formats load the table of the cap.
+
 A build without the ML stage is held to the same reference, and stage 1 alone
-does not reach it. At the cap the table keeps only the diagonal rings, so the
-estimate follows the quantization of those few points instead of all of them,
-which is worth several LSBs at the outer ring. The term angle ``u`` also steps
-in four output LSBs, and a constant phase puts every diagonal symbol on the
-same step, so that rounding does not average out.
+does not reach it. For 32, 64 and 128QAM the ratio table at the cap keeps only
+the diagonal rings, so the estimate follows the quantization of those few
+points instead of all of them, which is worth several LSBs at the outer ring.
+The term angle ``u`` also steps in four output LSBs, and a constant phase
+puts every diagonal symbol on the same step, so that rounding does not average
+out.
 

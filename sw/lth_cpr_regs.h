@@ -144,11 +144,16 @@
 #define LTH_CPR_FREQ_RESET 0x00000000u
 
 /* Tables
- * WEIGHT[i] is round(127 * q_i / q_max) with q_i = E[cos 4a; bin i] / E[sin^2 4a; bin i]
- * over the constellation plus Gaussian noise at the link's Es/N0, capped at 40 dB, and
- * q_i = 0 for a bin that gets under 0.1% of the symbols. Bin i holds
- * |x| * 1.64676 / 2^RSHIFT in [i, i + 1). Without phase noise, set N1 and N2 to
- * their largest legal values. */
+ * Bin i holds |x| * 1.64676 / 2^RSHIFT in [i, i + 1). 16QAM loads the A4 table,
+ * WEIGHT[i] = round(127 * a_i / a_max), where a_i is the cos 4phi coefficient of
+ * the log-likelihood on the circle through the bin centre at the link's Es/N0.
+ * 32, 64 and 128QAM load the ratio table, WEIGHT[i] = round(127 * q_i / q_max)
+ * with q_i = E[cos 4a; bin i] / E[sin^2 4a; bin i] over the constellation plus
+ * Gaussian noise at the link's Es/N0 capped at 40 dB, and q_i = 0 for a bin that
+ * gets under 0.1% of the symbols. The A4 table keeps the stage-1 slip rate of
+ * the short 16QAM window low. Without phase noise, 32, 64 and 128QAM set N1 and
+ * N2 to their largest legal values, and 16QAM keeps N1 = 17 with N2 at its
+ * largest. */
 #define LTH_CPR_WEIGHT_VALUE_MASK 0x000000FFu
 #define LTH_CPR_WEIGHT_RESET 0x00000000u
 #define LTH_CPR_PILOT_SEQ_VALUE_MASK 0x00000003u

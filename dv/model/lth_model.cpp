@@ -761,9 +761,9 @@ void Model::set_var_log2(int var_log2) { var_log2_ = std::clamp(var_log2, 0, 20)
 
 // Weight table
 
-double weight_snr_db(double snr_db) { return std::min(snr_db, kWeightSnrCapDb); }
+namespace {
 
-void radius_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
+std::vector<cplx> format_points(int mod, int spacing) {
   std::vector<cplx> points;
   const int lmax = mod_lmax(mod);
   const double scale = spacing / 16.0;
@@ -774,7 +774,51 @@ void radius_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
       if (mod == 3 && ma >= 9 && mb >= 9) continue;
       points.emplace_back(a * scale, b * scale);
     }
+  return points;
+}
 
+}  // namespace
+
+void a4_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
+  const std::vector<cplx> points = format_points(mod, spacing);
+  double es = 0.0;
+  for (const cplx& s : points) es += std::norm(s);
+  es /= double(points.size());
+  const double n0 = es / std::pow(10.0, snr_db / 10.0);
+
+  // Fourier cosine coefficient of the log-likelihood around the ring
+  const int steps = 1440;
+  const double k12 = cordic_gain(12);
+  double a4[kWeights];
+  double largest = 0.0;
+  std::vector<double> exponent(points.size());
+  for (int i = 0; i < kWeights; ++i) {
+    const double r = (i + 0.5) * std::ldexp(1.0, rshift) / k12;
+    double acc = 0.0;
+    for (int k = 0; k < steps; ++k) {
+      const double phi = 2.0 * kPi * k / steps;
+      const cplx x = std::polar(r, phi);
+      double top = -std::numeric_limits<double>::infinity();
+      for (size_t q = 0; q < points.size(); ++q) {
+        exponent[q] = -std::norm(x - points[q]) / n0;
+        top = std::max(top, exponent[q]);
+      }
+      double sum = 0.0;
+      for (double e : exponent) sum += std::exp(e - top);
+      acc += (top + std::log(sum)) * std::cos(4.0 * phi);
+    }
+    a4[i] = 2.0 * acc / steps;
+    largest = std::max(largest, std::fabs(a4[i]));
+  }
+
+  for (int i = 0; i < kWeights; ++i)
+    w[i] = largest > 0.0 ? static_cast<int>(std::round(127.0 * a4[i] / largest)) : 0;
+}
+
+double weight_snr_db(double snr_db) { return std::min(snr_db, kWeightSnrCapDb); }
+
+void radius_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
+  const std::vector<cplx> points = format_points(mod, spacing);
   double es = 0.0;
   for (const cplx& s : points) es += std::norm(s);
   es /= double(points.size());
@@ -815,6 +859,13 @@ void radius_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
     const double scaled = largest > 0.0 ? 127.0 * ratio[i] / largest : 0.0;
     w[i] = static_cast<int>(std::lround(std::clamp(scaled, -127.0, 127.0)));
   }
+}
+
+void link_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
+  if (mod == 0)
+    a4_weights(mod, snr_db, spacing, rshift, w);
+  else
+    radius_weights(mod, snr_db, spacing, rshift, w);
 }
 
 }  // namespace lth

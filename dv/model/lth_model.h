@@ -218,10 +218,14 @@ class Model {
   uint32_t status_ = 0;
 };
 
-// Weight table: mean over variance of the fourth harmonic per radius bin, scaled to +/-127
+// Weight tables, scaled to +/-127
 constexpr double kWeightSnrCapDb = 40.0;
 constexpr double kWeightMassFloor = 1e-3;
 double weight_snr_db(double snr_db);
+void a4_weights(int mod, double snr_db, int spacing, int rshift, int* w);
 void radius_weights(int mod, double snr_db, int spacing, int rshift, int* w);
+
+// A4 table for 16QAM, ratio table for the other formats
+void link_weights(int mod, double snr_db, int spacing, int rshift, int* w);
 
 }  // namespace lth

@@ -94,7 +94,7 @@ void lth_model_set_var_log2(int var_log2) { get().set_var_log2(var_log2); }
 
 void lth_model_weights(int mod_, double snr_db, int spacing, int rshift, const svOpenArrayHandle w) {
   std::vector<int> table(lth::kWeights, 0);
-  lth::radius_weights(mod_, snr_db, spacing, rshift, table.data());
+  lth::link_weights(mod_, snr_db, spacing, rshift, table.data());
   write_ints(w, table);
 }
 }

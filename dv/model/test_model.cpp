@@ -177,7 +177,7 @@ double wrap14(double d) {
 double to14(double radians) { return radians * 16384.0 / (2.0 * kPi); }
 
 void fill_weights(Settings& s, int mod, double snr_db) {
-  radius_weights(mod, snr_db, s.spacing, s.rshift, s.weight);
+  link_weights(mod, snr_db, s.spacing, s.rshift, s.weight);
 }
 
 // CORDIC examples worked by hand, n = 4 and G = 2 unless noted
@@ -960,33 +960,48 @@ void test_var() {
   t.expect(var[0] != 0 && var[1] != 0, "monitor never updated");
 }
 
-// Weight table on the 16QAM rings
+// A4 table sign on the 16QAM rings
 
-void test_weights() {
-  Case t("weight table");
+void test_a4_weights() {
+  Case t("A4 table sign");
   int w[kWeights];
   const double k12 = cordic_gain(12);
   for (double snr : {12.0, 20.0, 30.0}) {
-    radius_weights(0, snr, 1024, 4, w);
+    link_weights(0, snr, 1024, 4, w);
     auto bin = [&](double levels) { return static_cast<int>(levels * 64.0 * k12 / 16.0); };
     const int inner = bin(std::sqrt(2.0));
     const int middle = bin(std::sqrt(10.0));
     const int outer = bin(std::sqrt(18.0));
     t.expect(w[inner] < 0 && w[outer] < 0, "snr %g: diagonal rings %d %d", snr, w[inner], w[outer]);
-    t.expect(w[middle] >= 0 && w[middle] < -w[outer], "snr %g: middle ring %d against %d", snr,
-             w[middle], w[outer]);
+    t.expect(w[middle] > 0, "snr %g: middle ring %d", snr, w[middle]);
+    int largest = 0;
+    for (int v : w) largest = std::max(largest, std::abs(v));
+    t.expect(largest == 127, "snr %g: largest %d", snr, largest);
+  }
+}
+
+// Ratio table on the 64QAM rings
+
+void test_ratio_weights() {
+  Case t("ratio table");
+  int w[kWeights];
+  const double k12 = cordic_gain(12);
+  auto bin = [&](double levels) { return static_cast<int>(levels * 46.0 * k12 / 32.0); };
+  for (double snr : {24.5, 30.0}) {
+    link_weights(2, snr, 736, 5, w);
+    const int inner = bin(std::sqrt(2.0));
+    const int outer = bin(std::sqrt(98.0));
+    t.expect(w[inner] < 0 && w[outer] < -100, "snr %g: diagonal rings %d %d", snr, w[inner],
+             w[outer]);
+    t.expect(w[31] == 0, "snr %g: empty bin 31 has %d", snr, w[31]);
     int largest = 0;
     for (int v : w) largest = std::max(largest, std::abs(v));
     t.expect(largest == 127, "snr %g: largest %d", snr, largest);
   }
 
-  // Noise is what gives the off-diagonal middle ring any weight
-  radius_weights(0, 12.0, 1024, 4, w);
-  t.expect(w[static_cast<int>(std::sqrt(10.0) * 64.0 * k12 / 16.0)] > 0, "snr 12: middle ring");
-
   int capped[kWeights];
-  radius_weights(0, 1000.0, 1024, 4, w);
-  radius_weights(0, kWeightSnrCapDb, 1024, 4, capped);
+  link_weights(2, 1000.0, 736, 5, w);
+  link_weights(2, kWeightSnrCapDb, 736, 5, capped);
   for (int i = 0; i < kWeights; ++i)
     t.expect(w[i] == capped[i], "bin %d: %d at 1000 dB, %d at the cap", i, w[i], capped[i]);
 }
@@ -1011,7 +1026,8 @@ int main() {
   test_lock_boundary();
   test_no_tracker();
   test_var();
-  test_weights();
+  test_a4_weights();
+  test_ratio_weights();
 
   std::printf("model: %d passed, %d failed\n", cases_passed, cases_failed);
   return cases_failed == 0 ? 0 : 1;

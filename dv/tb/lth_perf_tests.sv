@@ -282,9 +282,10 @@ class lth_perf_tests extends lth_tests;
     longint data_symbols;
     int fd;
     operating_point(modulation);
-    // Without phase noise the longest windows leave the least estimator noise
+    // Without phase noise the longest windows leave the least estimator noise.
+    // 16QAM keeps its link window N1 along with its A4 table.
     c = cfg_point(modulation, NMAX2, point_snr_db);
-    c.n1 = NMAX1;
+    if (modulation != 0) c.n1 = NMAX1;
     bring_up(c, 64, point_snr_db, 0.0);
     laser.phase = 0.3;
     start_watch();
@@ -516,7 +517,8 @@ class lth_perf_tests extends lth_tests;
     string first_miss;
 
     operating_point(modulation);
-    c = cfg_point(modulation, min_int(point_n1, 63), 1000.0);
+    // The 16QAM table stays the one of the link SNR
+    c = cfg_point(modulation, min_int(point_n1, 63), modulation == 0 ? point_snr_db : 1000.0);
     bring_up(c, 16, 1000.0, 0.0);
 
     // The reference sums over the estimate's own window, but an output also
