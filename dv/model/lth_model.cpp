@@ -772,7 +772,9 @@ void Model::set_var_log2(int var_log2) { var_log2_ = std::clamp(var_log2, 0, 20)
 
 // Weight table
 
-void a4_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
+namespace {
+
+std::vector<cplx> format_points(int mod, int spacing) {
   std::vector<cplx> points;
   const int lmax = mod_lmax(mod);
   const double scale = spacing / 16.0;
@@ -783,7 +785,13 @@ void a4_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
       if (mod == 3 && ma >= 9 && mb >= 9) continue;
       points.emplace_back(a * scale, b * scale);
     }
+  return points;
+}
 
+}  // namespace
+
+void a4_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
+  const std::vector<cplx> points = format_points(mod, spacing);
   double es = 0.0;
   for (const cplx& s : points) es += std::norm(s);
   es /= double(points.size());
@@ -816,6 +824,59 @@ void a4_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
 
   for (int i = 0; i < kWeights; ++i)
     w[i] = largest > 0.0 ? static_cast<int>(std::round(127.0 * a4[i] / largest)) : 0;
+}
+
+double weight_snr_db(double snr_db) { return std::min(snr_db, kWeightSnrCapDb); }
+
+void radius_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
+  const std::vector<cplx> points = format_points(mod, spacing);
+  double es = 0.0;
+  for (const cplx& s : points) es += std::norm(s);
+  es /= double(points.size());
+  const double sigma = std::sqrt(es / std::pow(10.0, weight_snr_db(snr_db) / 10.0) / 2.0);
+
+  // Mass, mean cos(4a) and mean sin(4a)**2 per bin, on a grid of 0.1 sigma over +/-6 sigma
+  const int steps = 121;
+  const double k12 = cordic_gain(12);
+  double mass[kWeights] = {};
+  double mean[kWeights] = {};
+  double spread[kWeights] = {};
+  double total = 0.0;
+  for (const cplx& s : points)
+    for (int i = 0; i < steps; ++i)
+      for (int j = 0; j < steps; ++j) {
+        const double u = -6.0 + 12.0 * i / (steps - 1);
+        const double v = -6.0 + 12.0 * j / (steps - 1);
+        const double density = std::exp(-(u * u + v * v) / 2.0);
+        const cplx x = s + cplx(u * sigma, v * sigma);
+        const int bin = static_cast<int>(
+            std::min(31.0, std::floor(std::abs(x) * k12 / std::ldexp(1.0, rshift))));
+        const double harmonic = 4.0 * std::arg(x);
+        mass[bin] += density;
+        mean[bin] += density * std::cos(harmonic);
+        spread[bin] += density * std::sin(harmonic) * std::sin(harmonic);
+        total += density;
+      }
+
+  // A bin that almost never fills gets no weight, because its ratio comes from the far tails
+  double ratio[kWeights];
+  double largest = 0.0;
+  for (int i = 0; i < kWeights; ++i) {
+    const bool filled = mass[i] >= kWeightMassFloor * total;
+    ratio[i] = filled ? mean[i] / std::max(spread[i], 1e-9 * mass[i]) : 0.0;
+    largest = std::max(largest, std::fabs(ratio[i]));
+  }
+  for (int i = 0; i < kWeights; ++i) {
+    const double scaled = largest > 0.0 ? 127.0 * ratio[i] / largest : 0.0;
+    w[i] = static_cast<int>(std::lround(std::clamp(scaled, -127.0, 127.0)));
+  }
+}
+
+void link_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
+  if (mod == 0)
+    a4_weights(mod, snr_db, spacing, rshift, w);
+  else
+    radius_weights(mod, snr_db, spacing, rshift, w);
 }
 
 }  // namespace lth
