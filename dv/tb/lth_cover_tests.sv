@@ -85,6 +85,7 @@
   // Tracker clamp (TRK_SAT) and loss of lock (TRK_UNLOCK)
   task automatic test_cover_tracker();
     cfg_t c;
+    logic [31:0] status;
     if (!HAS_TRACKER) fail_text("tracker test needs a build with HAS_TRACKER");
     link_snr_db = 24.0;
     laser.set_linewidth(0.0);
@@ -94,14 +95,19 @@
     c.kp = KP_MIN + 2;
     c.lock_thr = 30000;
 
-    // lock on a clean carrier, then a frequency step breaks the lock
+    // Lock on a clean carrier over two lock blocks of 256 measured slopes,
+    // then turning the loop off drops the lock
     laser.set_offset_a24(0.0);
     start_link(c, 1'b1);
-    send_beats(12 * tx.frame_beats);
-    laser.set_offset_a24(20000.0);
-    send_beats(4 * tx.frame_beats);
+    send_beats(lth_pkg::TRK_DELAY + 2 * 256);
+    c.trk_en = 0;
+    start_link(c);
+    send_beats(2 * tx.frame_beats);
     finish_frame();
+    reg_read(ADDR_STATUS, status);
+    if (!status[2]) fail_text("TRK_UNLOCK not set after the loop was turned off in lock");
     status_irq_check(2);
+    c.trk_en = 1;
 
     // W preloaded at either end with the carrier beyond it clamps the loop
     for (int side = 0; side < 2; side++) begin
