@@ -62,9 +62,9 @@ folder in ``dv/unit``.
      - 16-iteration NCO rotation with 10 guard bits, 15-iteration paired
        CORDIC on a 17-bit normalized vector, A24 angle constants, a single
        rounding. The reference is the phase the quantized samples carry.
-     - ``perf:const_phase_16qam``, ``_32qam``, ``_64qam`` pass (worst 1 LSB
-       against the sample phase). ``perf:const_phase_128qam`` fails (161 of
-       15,912 phases off, worst 77 LSB) and is a known issue.
+     - ``perf:const_phase_16qam``, ``_32qam``, ``_64qam`` and ``_128qam``
+       pass (worst 1 LSB against the sample phase) with the weight tables of
+       the Link settings of the specification.
    * - R5
      - Every pilot of a beat was compared against the correction at beat
        entry. One quarter-turn step at lane 5 with pilots every 16 symbols
@@ -125,8 +125,7 @@ folder in ``dv/unit``.
      - Slicer thresholds scaled by the gain at configuration time, and x2
        multiplied by the constant inverse gain before the output.
      - ``top:extremes`` (saturated symbols, bit-true); ``perf:evm_16qam``,
-       ``_32qam``, ``_64qam`` pass. ``perf:evm_128qam`` misses by 0.80 dB and
-       is a known issue.
+       ``_32qam``, ``_64qam`` and ``_128qam`` pass.
    * - R12
      - The build without the ML stage cannot meet the one-LSB invariant. With
        a 17-symbol window the middle-ring terms of 16QAM move theta1 by
@@ -135,7 +134,7 @@ folder in ``dv/unit``.
      - That build is measured against the same invariant, and a miss is
        listed with its figure.
      - ``perf:const_phase_noml_16qam`` and the other three modulations. All
-       four miss (worst 538, 315, 442 and 251 LSB) and are known issues.
+       four miss and are known issues, with their figures in the README.
    * - S1
      - Stage 2 summed ``conj(d) * x1`` with each term in its own stage-1
        frame, so the output phase carried ``theta1(n) - mean(theta1)``.
