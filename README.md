@@ -35,8 +35,9 @@ symbols, hard decisions and per-symbol phases.
   polarization estimate.
 - Parallel unwrapper equal to a serial unwrapper, with a carry between beats.
 - Frequency tracker: slope of the unwrapped stage-1 phase, PI loop with a
-  fixed 32-beat measurement delay, 128-lane NCO ramp, lock and saturation
-  status, frequency preload on request.
+  fixed 32-beat measurement delay, 128-lane NCO ramp, frequency preload on
+  request, saturation status, and a lock indication from 256-beat averages of
+  measured slopes.
 - Stage 2: decision-directed ML refinement over odd N2 up to 63, square and
   cross slicers, paired CORDIC that gives the final phase and the derotated
   symbol together.
@@ -46,40 +47,65 @@ symbols, hard decisions and per-symbol phases.
 - Build options `HAS_ML`, `HAS_CROSS` and `HAS_TRACKER`, and `LANES` from 4
   to 128.
 
-The specification is `doc/interface.rst`, the design is described in
-`doc/architecture.rst`, the design review is `doc/design_review.rst`, and the
-mutants are described in `doc/mutants.rst`.
+The specification is `doc/interface.rst`. Its section Link settings gives the
+weight table, `RSHIFT` and windows that software loads for each format: the
+fourth-harmonic amplitude table for 16QAM and the mean-to-variance table for
+32, 64 and 128QAM. The design is described in `doc/architecture.rst`, the
+design review is `doc/design_review.rst`, the proofs are in `doc/formal.rst`
+and the mutants in `doc/mutants.rst`.
 
 ## Running the checks
 
 The test command is `make ci`. It runs `make lint` and `make elab` in
-parallel, then `make test` and `make mutants`. CI runs it through `.ci/run`,
+parallel, then `make test` and `make mutants` side by side, then
+`make coverage` and `make formal`. Every part runs even when an earlier one
+fails, and the command fails if any part did. CI runs it through `.ci/run`,
 which installs what the checks use. Verilator 5.052, slang, Yosys with
-`read_slang`, SymbiYosys and a C++17 compiler must be on the path.
+`read_slang`, SymbiYosys with abc and an SMT solver, and a C++17 compiler must
+be on the path.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the four shipped builds at `LANES = 128`, with the checkers bound; waivers in `rtl/lint/waivers.vlt` and the Makefile carry their reasons |
 | `make elab` | Yosys elaboration of the four builds at `LANES = 16`, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | Model self-test, unit testbenches (window sum, stage 1, unwrapper, tracker, registers, stage 2, slip corrector), the unwrapper proof, and the top-level tests at `LANES = 16`, `4` and `128` |
-| `make mutants` | The 30 planted faults of `dv/mutants/mutants.tsv` against their tests |
-| `make synth-lane` | One-lane synthesis and timing of the datapath blocks on ASAP7 at 480 MHz, slow corner (not in CI) |
-| `make formal` | The unwrapper proof alone |
+| `make test` | Model self-test, unit testbenches, and the top-level and performance tests at `LANES = 16`, `4` and `128` in all four builds; the top-level and performance tests of a build share one binary, and the `LANES = 128` builds verilate each per-lane block once (`dv/tb/hier.vlt`) |
+| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover groups, merged over the unit and top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, exclusions in `dv/coverage/exclusions.txt`) |
+| `make formal` | The SymbiYosys proofs of `doc/formal.rst` |
+| `make mutants` | The 30 planted faults of `dv/mutants/mutants.tsv` against their tests, and the proof behind the one waived row |
+| `make synth` | Synthesis on ASAP7 and timing at the slow corner, 480 MHz, of the jobs in `syn/synth_jobs.txt` (not in CI) |
+| `make synth-lane` | One-lane synthesis and timing of the datapath blocks (not in CI) |
+| `make pnr` | Layout of the units with the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, checked by `scripts/pnr_check.py` (not in CI) |
+| `make gate` | Netlist of the default build at `LANES = 4`, one top-level test on it, and a reset check from X in Icarus (not in CI) |
 
 ## Measured results
 
 Every top-level test compares every output beat bit for bit with the C++
-reference model in `dv/model` and checks the latency rule on every beat. The
-figures below were measured by `make test` on this revision.
+reference model in `dv/model` and checks the latency rule on every beat.
+Unless a row says otherwise, the figures below were measured by the target
+named in the row on this revision.
 
 | Check | Result |
 | --- | --- |
-| Top-level tests, default build at `LANES = 16`, reduced builds at `LANES = 4` | 25 of 25 pass |
-| Top-level tests, default build at `LANES = 128` (`regs`, `windows`, `trk_lock50`, `commit`) | 4 of 4 pass |
+| Top-level tests, default build at `LANES = 16`, reduced builds at `LANES = 4` (`make test`) | 31 of 31 pass |
+| Top-level tests at `LANES = 128`, default build (`regs`, `windows`, `trk_lock50`, `commit`) and `regs`, `mods` on each reduced build (`make test`) | 10 of 10 pass |
+| Unit testbenches and model self-test (`make test`) | 152 of 152 pass (model 21, registers 70, tracker 30, unwrapper 9, slip 8, stage 2 6, window sum 6, stage 1 2) |
 | Latency with continuous input, at the ports | 54 cycles (`LATENCY`) |
-| Unwrapper equals a serial unwrapper, `LANES = 4` | proved, unbounded (abc pdr) |
-| Unit testbenches, model self-test and the unwrapper proof | 148 of 148 pass |
-| Mutants (`make mutants`) | 29 of 30 killed, 1 equivalent survivor waived (`doc/mutants.rst`) |
+| Proofs (`make formal`) | 10 of 10 pass, all unbounded; times and methods in `doc/formal.rst` |
+| Line coverage of `rtl/` (`make coverage`) | 552 of 552 (100%) |
+| Branch coverage of `rtl/` (`make coverage`) | 418 of 422 (99.1%) |
+| Test plan cover bins (`make coverage`) | 61 of 62; `CNT_SAT` is a known miss |
+| Mutants (`make mutants`) | 29 of 30 killed; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/mutants.rst`) |
+| `.ci/run` on a clean clone, 8 cores | 58 minutes (see known issues) |
+
+Verilator instruments blocks of statements and the arms of `if` and `?:`, but
+not continuous assignments, so the coverage counts only the lines inside
+procedural blocks and functions.
+
+The lock detector's block average was measured by the model self-test at
+`LANES = 128` with the loop closed at zero offset, 32 blocks per operating
+point. Its standard deviation is 5,249, 1,909, 1,318 and 392 for 16, 32, 64 and
+128QAM at their operating points, and the largest block average is 12,914,
+against the reset `LOCK_THR` of 30,000.
 
 Targets of the requirements, default build at `LANES = 128`, measured by the
 `perf` suite of `make test` (`dv/perf`, cases in `dv/tests/cases/perf_tests.txt`):
@@ -87,20 +113,22 @@ Targets of the requirements, default build at `LANES = 128`, measured by the
 | Target | Test | Measured | Verdict |
 | --- | --- | --- | --- |
 | BER within 10% or 20 errors of the real-arithmetic model, 16QAM 18.4 dB, 1e-4, N1 = 17 | `ber_16qam` | 92 errors against 88 (514,080 bits) | pass |
-| same, 32QAM 20.8 dB, 2.3e-5, N1 = 61 | `ber_32qam` | 228 against 229 | pass |
-| same, 64QAM 24.5 dB, 1.3e-5, N1 = 51 | `ber_64qam` | 159 against 152 | pass |
-| same, 128QAM 26.6 dB, 1.7e-6, N1 = 221 | `ber_128qam` | 1,352 against 1,324 | pass |
-| Output SNR from EVM within 0.1 dB of the input, zero linewidth | `evm_16qam`, `_32qam`, `_64qam` | +0.035, +0.027, +0.024 dB | pass |
-| same, 128QAM | `evm_128qam` | -0.80 dB | miss |
-| Zero-linewidth BER against erfc theory (99.9% interval) | `erfc_16qam` | 155 errors, interval 115 to 197 | pass |
-| same, 64QAM | `erfc_64qam` | 280 errors, interval 177 to 276 | miss |
+| same, 32QAM 20.8 dB, 2.3e-5, N1 = 61 | `ber_32qam` | 212 against 217 | pass |
+| same, 64QAM 24.5 dB, 1.3e-5, N1 = 51 | `ber_64qam` | 152 against 140 | pass |
+| same, 128QAM 26.6 dB, 1.7e-6, N1 = 221 | `ber_128qam` | 424 against 420 | pass |
+| Output SNR from EVM within 0.1 dB of the input, zero linewidth | `evm_16qam`, `_32qam`, `_64qam`, `_128qam` | +0.035, +0.040, +0.037, -0.025 dB | pass |
+| Zero-linewidth BER against erfc theory (99.9% interval) | `erfc_16qam`, `erfc_64qam` | 155 errors (115 to 197), 262 errors (177 to 276) | pass |
 | 95% of 200 quarter-turn slips corrected within four pilot periods, one count each | `slips_16`, `slips_64`, `slips_256` | 100%, worst 31, 127, 510 symbols | pass |
-| Noiseless constant phase within 1 LSB of the sample phase | `const_phase_16qam`, `_32qam`, `_64qam` | worst 1 LSB; against the applied angle worst 4, 3, 3 LSB | pass |
-| same, 128QAM | `const_phase_128qam` | 161 of 15,912 phases off, worst 77 LSB | miss |
-| same, build without the ML stage | `const_phase_noml_*` | worst 538, 315, 442, 251 LSB | miss |
+| Noiseless constant phase within 1 LSB of the sample phase | `const_phase_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 1 LSB; against the applied angle worst 4, 3, 3, 1 LSB | pass |
+| same, build without the ML stage | `const_phase_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 538, 7, 10, 12 LSB | miss |
+
+Zero-linewidth tests use N1 = 255 and N2 = 63 for 32, 64 and 128QAM, the
+longest windows, and N1 = 17 for 16QAM, as the Link settings of the
+specification give them.
 
 One-lane timing on ASAP7, slow corner, 480 MHz (2,083 ps), synthesis netlist
-without placement (`make synth-lane`):
+without placement (`make synth-lane`, measured on an earlier revision, before the three
+CORDICs shared their stage registers, and not run again since):
 
 | Block | Cells | Worst slack (ps) |
 | --- | --- | --- |
@@ -113,6 +141,19 @@ without placement (`make synth-lane`):
 | Normalization | 1,065 | 1,017.5 |
 | Stage-2 window sum, one component, 128 lanes | 314,977 | 267.6 |
 
+Synthesis and timing of the shared logic at full size and of the slip
+corrector, same corner and clock, without placement (`make synth`, jobs of
+`syn/synth_jobs.txt` run one by one; the top-level jobs did not finish):
+
+| Block | Configuration | Cells | Worst slack (ps) |
+| --- | --- | --- | --- |
+| `lth_unwrap` | `LANES = 128` | 22,111 | 973.4 |
+| `lth_freq_tracker` | `LANES = 128` | 7,638 | 645.3 |
+| `lth_regs` | `LANES = 128` | 7,744 | 696.8 |
+| `lth_slip_scan` | `LANES = 128` | 33,593 | 162.7 |
+| `lth_stage1_term` | one lane | 8,585 | 631.1 |
+| `lth_slip` | `LANES = 4` | 50,590 | 186.3 |
+
 ## Known issues
 
 Failing tests stay in the suite and are listed in
@@ -120,14 +161,16 @@ Failing tests stay in the suite and are listed in
 
 | Issue | Reason or best figure |
 | --- | --- |
-| `evm_128qam` misses the 0.1 dB EVM target | -0.80 dB. The real-arithmetic model misses the same way, so the loss is in the algorithm as configured: the weight table from the fourth harmonic is scaled by radius bins outside the 128QAM constellation, which leaves the inner entries within +/-10 |
-| `erfc_64qam` misses the erfc interval | 280 errors against 177 to 276. The real-arithmetic path has 271, so this is the estimator's own penalty of about 0.1 dB, which the target does not allow for |
-| `const_phase_128qam` misses the 1-LSB invariant | 161 of 15,912 phases off, worst 77 LSB; the cause is not found |
-| The build without the ML stage misses the 1-LSB invariant | worst 538 LSB (16QAM), 100 LSB rms; stage 1 alone carries the window bias of the non-diagonal rings. The test's reference for this build is open |
-| Full-size synthesis and timing (`make synth`) | not built yet; only the one-lane blocks above were synthesized, without placement or buffering |
-| Shipped builds without an option are tested at `LANES = 4` only | the `LANES = 128` compile of each takes 10 to 25 minutes |
-| CI takes far longer than its ten-minute aim | runs of `.ci/run` on a clean clone took 35 to 37 minutes on 8 cores; each `LANES = 128` testbench compile takes 10 to 25 minutes, and the Verilator lint of each build about 2 minutes |
-| Lock indication after enabling the tracker | the 32 zero slopes of the queue count as in band, so `LOCK` can rise 64 beats after the loop is enabled, before a real slope arrives; this follows the specification |
-| Default `LOCK_THR` | 2048 is below the slope noise of 16QAM at `LANES = 16` and N1 = 31, so the tracker tests program 30000 |
+| The build without the ML stage misses the 1-LSB invariant | `const_phase_noml_*` at `LANES = 128`: worst 538, 7, 10 and 12 LSB against the sample phase for 16, 32, 64 and 128QAM (rms against the applied angle 99.6, 2.8, 2.2 and 4.5 LSB). 16QAM loads the fourth-harmonic table, whose middle ring biases stage 1 alone; with the mean-to-variance table the C++ model gave 8 LSB, but that table raised the stage-1 cycle-slip rate of the default build at N1 = 17. The other formats keep only the diagonal rings, so stage 1 sees the rounding of those few points, and its 10-bit term angle steps in 4 output LSBs |
+| Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/tests/known_failures.txt` |
+| Two branches of `lth_cordic_rotate.sv` count as uncovered | the `if` arms that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return` |
+| Full-size synthesis (`make synth`) | the whole block at 128 lanes is several million cells and does not fit one Yosys run in this machine's memory. `lth_cpr` at `LANES = 4`, the reduced builds and the 128-lane window sums were not synthesized to the end; the figures above cover the shared logic at full size and the slip corrector at `LANES = 4` |
+| Slip corrector NCO ramp and phase sum at cycle 46 | measured -209.1 ps in one synthesis and +186.3 ps in a second of the same RTL, at lane 3 of a 4-lane build; the ramp is wider at lane 127. Registering `base + lane * W` a cycle earlier is the planned fix |
+| Layout (`make pnr`) | no layout has finished. The paired-CORDIC lane (18,812 cells) and the window sum at 8 lanes (16,828 cells) reached detailed routing with positive setup and hold slack at both corners after global routing, and were stopped; the other units were not run |
+| BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
+| Gate-level checks (`make gate`) | the 417,643-cell netlist of `LANES = 4` was built, but the top-level test on it was not run, because Verilator needed more than 4 GB for it. The reset check from X found `out_frame_start` unknown until the first beat, which is now reset in RTL, and was not rerun on a new netlist |
+| Lock indication at narrow `LANES` | the reset `LOCK_THR` is derived for `LANES = 128`; a given offset gives a block average in proportion to `LANES`, so at `LANES = 16` the threshold stands for about 55 MHz and `LOCK` can rise before a slow loop has pulled in |
+| CI takes longer than its half-hour aim | the last run of `.ci/run` on a clean clone with an empty HOME took 58 minutes on 8 cores. The four `LANES = 128` testbench builds take 17 to 27 minutes each and set the pace; coverage took 5.5 minutes and the proofs about 2. That run failed only because the m22 proof did not list the shared CORDIC stage module, which was then added and the proof passed on its own; the full run was not repeated |
 | Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the tests start 0.1% beyond the specified range |
-| Coverage and the other formal properties | not built yet |
+| Commit proof covers the registers only | the proof shows the mark and the active copy of `lth_regs` change at the commit beat, and that the history hands the mark to every unit with its beat; how stage 1, stage 2 and the tracker load their own copies at the mark is checked in simulation only |
+| The m22 waiver is proved by SymbiYosys, not eqy | eqy did not finish within five minutes, and matches state by name, so the equality of the two valid copies that makes m22 equivalent cannot be seen by its partitions |
