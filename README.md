@@ -90,7 +90,7 @@ named in the row on this revision.
 | Top-level tests at `LANES = 128`, default build (`regs`, `windows`, `trk_lock50`, `commit`) and `regs`, `mods` on each reduced build (`make test`) | 10 of 10 pass |
 | Unit testbenches and model self-test (`make test`) | 152 of 152 pass (model 21, registers 70, tracker 30, unwrapper 9, slip 8, stage 2 6, window sum 6, stage 1 2) |
 | Latency with continuous input, at the ports | 54 cycles (`LATENCY`) |
-| Proofs (`make formal`) | 10 of 10 pass, all unbounded; times and methods in `doc/formal.rst` |
+| Proofs (`make formal`) | 9 of 9 pass, all unbounded; times and methods in `doc/formal.rst` |
 | Line coverage of `rtl/` (`make coverage`) | 552 of 552 (100%) |
 | Branch coverage of `rtl/` (`make coverage`) | 418 of 422 (99.1%) |
 | Test plan cover bins (`make coverage`) | 61 of 62; `CNT_SAT` is a known miss |
