@@ -72,10 +72,10 @@ be on the path.
 | `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover groups, merged over the unit and top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, exclusions in `dv/coverage/exclusions.txt`) |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst` |
 | `make mutants` | The 30 planted faults of `dv/mutants/mutants.tsv` against their tests, and the proof behind the one waived row |
-| `make synth` | Synthesis on ASAP7 and timing at the slow corner, 480 MHz, of the jobs in `syn/synth_jobs.txt` (not in CI) |
+| `make synth` | Synthesis on ASAP7 and timing at the slow corner, 480 MHz, of the jobs in `syn/synth_jobs.txt` (not in CI; the top-level jobs have not finished, see known issues) |
 | `make synth-lane` | One-lane synthesis and timing of the datapath blocks (not in CI) |
-| `make pnr` | Layout of the units with the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, checked by `scripts/pnr_check.py` (not in CI) |
-| `make gate` | Netlist of the default build at `LANES = 4`, one top-level test on it, and a reset check from X in Icarus (not in CI) |
+| `make pnr` | Layout of the units with the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, checked by `scripts/pnr_check.py` (not in CI; no layout has finished yet, see known issues) |
+| `make gate` | Netlist of the default build at `LANES = 4`, one top-level test on it, and a reset check from X in Icarus (not in CI; has not passed yet, see known issues) |
 
 ## Measured results
 
