@@ -160,7 +160,7 @@ Normalization
 ``sb(v)`` is the number of magnitude bits of a two's complement value:
 ``bitlength(v)`` for ``v >= 0`` and ``bitlength(-v - 1)`` for ``v < 0``.
 ``norm(X, Y; B)`` shifts a vector so that its larger component has exactly
-``B`` magnitude bits: with ``e = max(sb(X), sb(Y)) - B``, the result is
+``B`` magnitude bits. With ``e = max(sb(X), sb(Y)) - B``, the result is
 ``(X >>> e, Y >>> e)`` when ``e >= 0`` and ``(X * 2**-e, Y * 2**-e)`` when
 ``e < 0``. The zero vector stays zero. Only the direction of a normalized
 vector is used.
@@ -200,8 +200,8 @@ For each symbol ``x = (I, Q)`` of each polarization:
 
 For symbol ``n`` with ``h1 = (N1 - 1) / 2``, the window sum is
 ``S1(n) = sum of T(k) for k = n - h1 .. n + h1`` (each component fits 26 bits).
-With ``JOINT`` set, ``F(n) = S1_pol0(n) + S1_pol1(n)`` for both polarizations;
-otherwise ``F(n) = S1(n)`` of the symbol's own polarization.
+With ``JOINT`` set, ``F(n) = S1_pol0(n) + S1_pol1(n)`` for both polarizations.
+Otherwise ``F(n) = S1(n)`` of the symbol's own polarization.
 Then ``(Fx, Fy) = norm(F; 14)`` and ``A = vec(Fx, Fy; 12, 2)`` angle, with
 ``A = 0`` for the zero vector. The stage-1 phase is the A18 angle
 
@@ -219,8 +219,8 @@ Each polarization has its own serial unwrapper over the stream of its
   ``q(n) = +1`` if ``d < -2**15``, ``-1`` if ``d >= 2**15``, else ``0``;
   ``m(n) = (m(n-1) + q(n)) mod 4``.
 
-The boundary cases are exact: a difference of exactly ``-2**15`` gives no
-step and a difference of exactly ``+2**15`` gives ``-1``. Before the first
+At the boundaries, a difference of exactly ``-2**15`` gives no step and a
+difference of exactly ``+2**15`` gives ``-1``. Before the first
 symbol after reset ``theta1 = 0`` and ``m = 0``. The unwrapped stage-1 phase
 is the A18 angle ``U(n) = (theta1(n) + m(n) * 2**16) mod 2**18``. Toggling
 ``JOINT`` never resets the chains.
@@ -242,11 +242,15 @@ lanes ``J = {0, LANES/4, LANES/2, 3*LANES/4}`` of both polarizations:
    skipped.
 2. If ``TRK_EN``: ``I = sat32(I + ((Delta(k - D) * 2**16) >>> KI))``.
 3. ``p = (Delta(k - D) * 2**16) >>> KP`` if ``TRK_EN`` and ``KP != 0``,
-   else ``p = 0``; ``W(k) = sat16((I + p) >>> 16)``.
+   else ``p = 0``. Then ``W(k) = sat16((I + p) >>> 16)``.
 
 ``I`` is a signed 32-bit integrator, 0 after reset. ``sat32`` and ``sat16``
 clamp to the signed range of that width. A clamp in step 2 or 3 sets the
 sticky status bit ``TRK_SAT``.
+
+The tracker is built for a residual offset within +/-100 MHz after the
+coarse estimation upstream. At 61.44 GBaud that is ``|W| <= 27307``, well
+inside the 16-bit range of ``W``.
 
 The lock detector averages the slopes that the loop uses over blocks of 256
 beats. A slope ``Delta(j)`` is measured when ``j >= 1``, that is when it was
@@ -364,7 +368,7 @@ length and a run value, all 0 after reset. Pilots are compared only after the
 first accepted beat with ``in_frame_start`` set. Before it, ``s``, the run and
 the pilot index stay 0 and no pilot, pilot error or slip is counted.
 
-The pilot index counts pilots from a frame start: the first pilot at or after
+The pilot index counts pilots from a frame start. The first pilot at or after
 lane 0 of a frame-start beat has index 0, and the pilot with index ``c`` is
 compared with ``PILOT_SEQ[c mod 64]``. Every pilot advances the index,
 whether it is compared or not. An entry ``e`` stands for the QPSK point
@@ -376,15 +380,15 @@ For each, with the current ``s``:
 
 1. ``err = (quadrant(x_m) - s - PILOT_SEQ[index]) mod 4``.
 2. If ``err = 0`` the run length returns to 0. Otherwise, if the run length is
-   nonzero and ``err`` equals the run value, the run length increments; else
-   the run length becomes 1 and the run value ``err``.
+   nonzero and ``err`` equals the run value, the run length increments, and if
+   not, the run length becomes 1 and the run value ``err``.
 3. When the run length reaches ``VOTE`` or more, ``s = (s + err) mod 4``, the run length
    returns to 0, and the slip counter and the sticky status bit ``SLIP`` are
    set as below.
 
 A symbol's ``s`` is the value after all pilots at lanes up to and including its
 own. Pilots beyond the eighth of a beat are passed to ``out_pilot`` but not
-compared or counted, and set the sticky status bit ``PILOT_DENSE``; pilot
+compared or counted, and set the sticky status bit ``PILOT_DENSE``. Pilot
 spacing below 16 symbols is outside the input contract. The state carries into
 the next beat.
 
@@ -392,7 +396,7 @@ Statistics
 ~~~~~~~~~~
 
 Per polarization, 32-bit counters that saturate at ``2**32 - 1``: ``SLIP_CNT``
-counts corrections, ``PILOT_CNT`` compared pilots, and ``PILOT_ERR_CNT``
+counts corrections, ``PILOT_CNT`` compared pilots, and ``PILOT_ERR``
 compared pilots with ``err != 0``. An event that meets a counter already at
 ``2**32 - 1`` sets the sticky status bit ``CNT_SAT``. ``VAR`` saturates
 without setting it.
@@ -408,12 +412,13 @@ the phase error in radians squared.
 Build options
 ~~~~~~~~~~~~~
 
-Without ``HAS_ML``, stage 2 is reduced as stated above, ``N2`` has no effect
-and reads 0. Without ``HAS_CROSS``, ``MOD`` values 1 and 3 are refused. Without
-``HAS_TRACKER``, ``base`` and ``W`` are 0, ``MODE.TRK_EN`` reads 0 and a write
-of 1 to it is refused, and the
-registers ``LOOP``, ``PRELOAD``, ``LOCK_THR`` and ``FREQ`` are unmapped.
-``CTRL.PRELOAD`` reads 0 and ignores writes. Every build has ``LATENCY = 54``.
+Without ``HAS_ML``, stage 2 is reduced as stated above, and ``N2`` has no
+effect, is not checked on a write and reads 0. Without ``HAS_CROSS``, ``MOD``
+values 1 and 3 are refused. Without ``HAS_TRACKER``, ``base`` and ``W`` are 0,
+``MODE.TRK_EN`` reads 0 and a write of 1 to it is refused, and the registers
+``LOOP``, ``PRELOAD``, ``LOCK_THR`` and ``FREQ`` are unmapped.
+``CTRL.PRELOAD`` then reads 0 and ignores writes. The latency does not depend
+on the build.
 
 Configuration commit
 --------------------
@@ -423,7 +428,7 @@ The configuration registers are shadows. Software writes them and then sets
 ``in_frame_start`` set, in a cycle ``t`` such that no earlier marked beat is
 still inside the block. A marked beat is inside the block from the cycle it is
 accepted up to and including the cycle in which it is presented at the
-outputs. The taking beat becomes the marked beat of the commit: in cycle ``t``
+outputs. The taking beat becomes the marked beat of the commit. In cycle ``t``
 the shadows, as they stand at the start of cycle ``t``, are copied to the
 active configuration, and ``CTRL.COMMIT`` and ``CTRL.PRELOAD`` clear. The
 marked beat and every later beat, on both polarizations, use the new
@@ -464,7 +469,7 @@ VAR read in the cycle of its update              Returns the previous value
 Registers
 ---------
 
-APB4 with no wait states. Only full-word accesses exist: an access with
+APB4 with no wait states. Only full-word accesses exist. An access with
 ``paddr[1:0] != 0``, a write with ``pstrb != 4'b1111``, a write to a read-only
 register, a write of an illegal value, and any access to an unmapped address
 complete with ``pslverr = 1``. Such a write changes nothing, and such a read
@@ -513,20 +518,19 @@ and ``NMAX2 = min(63, 2*LANES - 1)``):
 ================ ======= ========================================================
 Field            Reset   Legal values and meaning
 ================ ======= ========================================================
-``COMMIT``       0       Write 1 to request a commit; reads 1 while pending.
+``COMMIT``       0       Write 1 to request a commit. Reads 1 while pending.
                          Writing 0 has no effect.
-``PRELOAD``      0       Read-write; travels with the next commit as a
-                         preload request and clears when that commit is
-                         taken
+``PRELOAD``      0       Travels with the next commit as a preload
+                         request and clears when that commit is taken
 ``CLEAR_STATS``  0       Write 1 clears every counter, ``VAR``, the
-                         accumulator and its beat count; reads 0
+                         accumulator and its beat count, and reads 0
 ``MOD``          0       0 16QAM, 1 32QAM, 2 64QAM, 3 128QAM
 ``JOINT``        0       Both polarizations share one estimate
-``TRK_EN``       0       The tracker loop runs; when 0, the integrator holds
+``TRK_EN``       0       The tracker loop runs. When 0, the integrator holds
 ``N1``           17 (1)  Odd, 1 to ``NMAX1``
 ``N2``           15 (1)  Odd, 1 to ``NMAX2``
 ``SPACING``      1024    Grid half-spacing of the input constellation, in
-                         input LSBs with 4 fraction bits; 16 to 16383
+                         input LSBs with 4 fraction bits, 16 to 16383
 ``RSHIFT``       4       0 to 7
 ``KI``           10      ``log2(LANES) + 3`` to 24
 ``KP``           0       0 (no proportional path), or ``max(1, log2(LANES) - 2)``
@@ -543,13 +547,16 @@ Field            Reset   Legal values and meaning
 (1) The reset values of ``N1`` and ``N2`` are ``min(17, NMAX1)`` and
 ``min(15, NMAX2)``, so they are legal for every ``LANES``.
 
+``STATUS``, ``FREQ`` and the counters ``SLIP_CNT``, ``PILOT_CNT``,
+``PILOT_ERR`` and ``VAR`` of both polarizations are 0 after reset.
+
 A write of ``MODE``, ``WINDOW``, ``SLICER``, ``LOOP`` or ``VOTE`` with any illegal
 field is refused whole. The ``KI`` and ``KP`` limits keep the loop's integral
 gain at or below 1/64 and its proportional gain at or below 1/2 with the
 32-beat delay, which leaves a clear stability margin.
 
-The grid half-spacing is the distance of the innermost level from zero: a
-16QAM symbol at level (3, -1) has ``in_sym = (3, -1) * SPACING / 16``.
+The grid half-spacing is the distance of the innermost level from zero. For
+example, a 16QAM symbol at level (3, -1) has ``in_sym = (3, -1) * SPACING / 16``.
 
 Link settings
 -------------
@@ -641,7 +648,9 @@ Windows
 
 With phase noise, ``N1`` follows the operating point (17, 61, 51 and 221 for
 16, 32, 64 and 128QAM at the linewidths of the requirements) and
-``N2 = min(N1, NMAX2)``. With no phase noise, a longer window only lowers the
+``N2 = min(N1, NMAX2)``. The operating points name even windows (16, 60, 50
+and 220), and a centered window must be odd, so we take each one symbol
+longer. With no phase noise, a longer window only lowers the
 estimator noise, so 32, 64 and 128QAM set both windows to their largest legal
 values (``N1 = NMAX1``, ``N2 = NMAX2``). 16QAM stays at ``N1 = 17`` with its
 A4 table and sets only ``N2 = NMAX2``.
