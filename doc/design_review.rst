@@ -33,8 +33,9 @@ folder in ``dv/unit``.
        each window point holds one beat. Beat n leaves ``LATENCY - 2``
        cycles after beat n+2 is accepted.
      - ``top:gaps`` (same input with and without random gaps, identical
-       outputs, latency rule on every beat); the latency-rule check runs in
-       every top-level test.
+       outputs, latency rule on every beat). The latency-rule check runs in
+       every top-level test, and the ``history_ingress`` proof shows that the
+       history hands on every beat once and in order.
    * - R2
      - Two carry-propagate adds of 21 to 26 bits in one 2.083 ns cycle
        (2 x 1.1 ns). At one add a cycle the old latency table reached 75.
@@ -42,9 +43,13 @@ folder in ``dv/unit``.
      - Carry-save prefix with one resolving add, normalization to 16 or 17
        bits before each arg, table-driven fourth-harmonic term, two CORDIC
        iterations a cycle only on narrow data. The table totals 54.
-     - ``make synth-lane``: one-lane synthesis of each CORDIC, the slicer
-       and the window sum at 480 MHz on ASAP7, slow corner. Results are in
-       the README.
+     - ``make synth-lane`` (one lane of each CORDIC, the slicer and the
+       window sum at 480 MHz on ASAP7, slow corner) and ``make synth``. The
+       lane figures in the README were measured before the three CORDICs
+       shared their stage registers and were not measured again. Full-size
+       synthesis and layout have not finished, and the slip corrector's NCO
+       ramp path failed by 209 ps in one of two synthesis runs, so timing at
+       480 MHz is open and listed in the known issues.
    * - R3
      - Stage 2 and the output used the live NCO phase instead of the beat's
        own. With W of 10 LSB a symbol, x1 was 22.5 degrees off and 16QAM
@@ -73,9 +78,9 @@ folder in ``dv/unit``.
      - Serial scan over up to eight pilots of a beat against the running
        correction; the run restarts after each correction and the state
        carries into the next beat.
-     - ``perf:slips_16``, ``perf:slips_64``, ``perf:slips_256`` (200 slips
-       each, all corrected within four pilot periods, one count each);
-       ``slip`` unit test.
+     - ``perf:slips_16``, ``perf:slips_64`` and ``perf:slips_256`` (200 slips
+       each, all corrected within four pilot periods, one count each), the
+       ``slip`` unit test and the ``slip_vote`` proof.
    * - R6
      - A commit overwrote the active copy while the previous marked beat was
        still in the later stages. With 46-beat frames, one frame got its
@@ -85,7 +90,8 @@ folder in ``dv/unit``.
      - The active copy holds until the marked beat has left the block, and
        a commit pending before then waits for the next frame start.
      - ``top:commit`` (back-to-back commits on short frames, mode and table
-       changes, bit-true on both polarizations); ``regs`` unit test.
+       changes, bit-true on both polarizations), the ``regs`` unit test and
+       the ``commit`` proof.
    * - R7
      - Toggling joint mode moved one polarization by a quarter turn,
        because the shared chain continued with one polarization's count.
@@ -97,10 +103,11 @@ folder in ``dv/unit``.
      - The loop delay counted only the forward path. With the return path
        it is 32 beats or more, where gains derived for 25 beats oscillate.
      - medium
-     - A fixed delay of D = 32 beats through a queue preloaded with zeros;
-       gain limits derived for D; a queue-never-empty assertion.
+     - A fixed delay of D = 32 beats through a queue preloaded with zeros,
+       gain limits derived for D, and an assertion that the queue never runs
+       empty.
      - ``top:trk_pullin_pos``, ``top:trk_pullin_neg``, ``top:trk_ramp``,
-       ``top:trk_gain`` (largest legal gains); ``tracker`` unit test.
+       ``top:trk_gain`` (largest legal gains) and the ``tracker`` unit test.
    * - R9
      - In the first cycles after reset an internal synchronizer dropped a
        beat, the first slope compared against a reset value and fed a false
@@ -117,15 +124,17 @@ folder in ``dv/unit``.
      - medium
      - Window select and subtract in one cycle, joint sum and normalization
        in their own.
-     - ``make synth-lane`` (window sum).
+     - ``make synth-lane`` (window sum), measured before the CORDICs shared
+       their stage registers and not measured again. The 128-lane window
+       sums of ``make synth`` did not finish (known issue).
    * - R11
      - Without gain compensation x2 carried the square of the CORDIC gain
        (about 2.71), so a 300-LSB symbol saturated.
      - medium
      - Slicer thresholds scaled by the gain at configuration time, and x2
        multiplied by the constant inverse gain before the output.
-     - ``top:extremes`` (saturated symbols, bit-true); ``perf:evm_16qam``,
-       ``_32qam``, ``_64qam`` and ``_128qam`` pass.
+     - ``top:extremes`` (saturated symbols, bit-true), and
+       ``perf:evm_16qam``, ``_32qam``, ``_64qam`` and ``_128qam`` pass.
    * - R12
      - The build without the ML stage cannot meet the one-LSB invariant. With
        a 17-symbol window the middle-ring terms of 16QAM move theta1 by
@@ -144,8 +153,8 @@ folder in ``dv/unit``.
        ``y`` and each term turned by its own quadrant, turns the sum back by
        the centre's quadrant, and turns the centre ``y`` by the sum's
        argument.
-     - Model self-test ``constant phase``; ``perf:const_phase_16qam``
-       (N1 = 17, worst 1 LSB); ``top:mods`` (bit-true).
+     - Model self-test ``constant phase``, ``perf:const_phase_16qam``
+       (N1 = 17, worst 1 LSB) and ``top:mods`` (bit-true).
    * - S2
      - A commit that changed N1 also reloaded the frequency preload, so a
        tracker locked at +100 MHz fell back to W = 0 and could not
@@ -155,17 +164,17 @@ folder in ``dv/unit``.
        request bit (``CTRL.PRELOAD``). Every other commit leaves W, the
        integrator and the NCO phase alone.
      - ``tracker`` unit test ``preload`` (a later commit without the request
-       keeps W, bit-exact against the reference loop); ``top:trk_lock50``.
+       keeps W, bit-exact against the reference loop) and ``top:trk_lock50``.
    * - S3
      - After a reset in mid-frame, pilots were compared against the wrong
        sequence entries, giving false corrections and counts until the next
        frame start.
      - medium
-     - Pilots are ignored until the first frame start after reset: s and
-       the run stay 0 and nothing is counted.
+     - Pilots are ignored until the first frame start after reset. Until
+       then s and the run stay 0 and nothing is counted.
      - ``slip`` unit test (reset in mid-traffic with pilots before the first
-       frame start, bit-exact); ``top:reset``; model self-test ``slip
-       corrector``.
+       frame start, bit-exact), ``top:reset`` and the model self-test
+       ``slip corrector, hand-worked``.
    * - S4
      - The lock counter took the 32 zero entries that fill the slope queue
        after reset as in band, so ``LOCK`` rose 64 beats after the loop was
@@ -179,5 +188,7 @@ folder in ``dv/unit``.
        ``LOCK_THR``, whose reset value of 30000 is derived in the
        specification from the slope noise.
      - ``top:trk_lock80`` (loop enabled at +80 MHz with the reset
-       ``LOCK_THR``, ``LOCK`` low until pull-in); ``tracker`` unit test;
-       model self-test.
+       ``LOCK_THR``, ``LOCK`` low until pull-in), the ``tracker`` unit tests
+       ``lock_unlock`` and ``lock_floor``, and the model self-tests ``lock
+       detector blocks, threshold, preload and TRK_EN`` and ``slope noise at
+       the operating points against LOCK_THR``.
