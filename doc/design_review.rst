@@ -40,9 +40,10 @@ folder in ``dv/unit``.
      - Two carry-propagate adds of 21 to 26 bits in one 2.083 ns cycle
        (2 x 1.1 ns). At one add a cycle the old latency table reached 75.
      - high
-     - Carry-save prefix with one resolving add, normalization to 16 or 17
-       bits before each arg, table-driven fourth-harmonic term, two CORDIC
-       iterations a cycle only on narrow data. The table totals 54.
+     - Carry-save prefix with one resolving add, normalization before each
+       arg (14 magnitude bits in stage 1, 16 in stage 2), table-driven
+       fourth-harmonic term, two CORDIC iterations a cycle only on narrow
+       data. The table totals 54.
      - ``make synth-lane`` (one lane of each CORDIC, the slicer and the
        window sum at 480 MHz on ASAP7, slow corner) and ``make synth``. The
        lane figures in the README were measured before the three CORDICs

@@ -1,9 +1,10 @@
 Mutants
 =======
 
-The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv``
-changes one operator on one line of a unit's RTL, and ``make mutants`` plants
-that fault in a copy of the repository and runs the row's test there. A test
+The mutants are planted faults that show whether our tests can fail. Each row
+of ``dv/mutants/mutants.tsv`` changes one operator on one line of a unit's RTL,
+and ``make mutants`` plants that fault in a copy of the repository and runs
+the row's test there. A test
 that still passes with the fault in place has a hole. The faults exist only in
 those copies and are never part of the product, and the RTL is never switched,
 parameterized or weakened to make a fault easier to catch.
@@ -81,8 +82,8 @@ one seed. The unit Makefiles take their variant lists from the command line,
 so ``make test`` in the unit folder is unchanged. The ingress has no unit
 testbench, and its rows run one top-level test at ``LANES = 4``. A line in the
 branch that a build option turns off is only built without that option, so
-its row runs the matching build instead (``l8_no_tracker`` for the tracker,
-``no_ml`` and ``slicer_square`` for stage 2).
+its row runs the matching build instead. Rows m05 and m06 run the tracker
+testbench's ``l8_no_tracker``, and m22 runs the stage-2 testbench's ``no_ml``.
 
 .. list-table::
    :header-rows: 1
