@@ -218,3 +218,24 @@ m08      ``lth_cordic_vector.sv:80``       killed
 m09      ``lth_cordic_stages.sv:35``       killed
 m15      ``lth_cordic_rotate.sv:116``      killed
 ======== ================================= ========
+
+The tracker and the slip corrector changed after the full run (the 256-beat
+lock detector, the phase-error term of lane 0 over two cycles and the reset
+of ``out_frame_start``). The other mutated files have not changed since, apart
+from the shared package. The rows of the two units kept their text and
+followed their lines, and we ran the eight of them again (``MUTANTS_ONLY="m04 m05 m06 m23 m24 m25 m26 m27"``,
+``MUTANTS_JOBS=1``, 600 s of wall time). All eight were killed, and the m22
+proof passed.
+
+======== ================================= ========
+Row      Line                              Result
+======== ================================= ========
+m04      ``lth_freq_tracker.sv:379``       killed
+m05      ``lth_freq_tracker.sv:413``       killed
+m06      ``lth_freq_tracker.sv:427``       killed
+m23      ``lth_slip.sv:212``               killed
+m24      ``lth_slip_scan.sv:117``          killed
+m25      ``lth_slip_scan.sv:183``          killed
+m26      ``lth_slip_scan.sv:311``          killed
+m27      ``lth_slip_scan.sv:315``          killed
+======== ================================= ========
