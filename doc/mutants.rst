@@ -221,8 +221,8 @@ m15      ``lth_cordic_rotate.sv:116``      killed
 
 The tracker and the slip corrector changed after the full run (the 256-beat
 lock detector, the phase-error term of lane 0 over two cycles and the reset
-of ``out_frame_start``). The other mutated files have not changed since, apart
-from the shared package. The rows of the two units kept their text and
+of ``out_frame_start``). Apart from the CORDICs above and the shared package,
+the other mutated files have not changed since. The rows of the two units kept their text and
 followed their lines, and we ran the eight of them again (``MUTANTS_ONLY="m04 m05 m06 m23 m24 m25 m26 m27"``,
 ``MUTANTS_JOBS=1``, 600 s of wall time). All eight were killed, and the m22
 proof passed.
