@@ -13,7 +13,8 @@ of the README.
 Tests named ``top:<name>`` are top-level tests in ``dv/tb`` and
 ``perf:<name>`` are the target measurements beside them, all run by
 ``make test`` against the reference model. Unit tests are named by their
-folder in ``dv/unit``.
+folder in ``dv/unit``, and proofs (``make formal``) by their names in the
+formal document.
 
 .. list-table::
    :header-rows: 1
@@ -77,7 +78,7 @@ folder in ``dv/unit``.
        gave three corrections and six counts.
      - medium
      - Serial scan over up to eight pilots of a beat against the running
-       correction; the run restarts after each correction and the state
+       correction. The run restarts after each correction, and the state
        carries into the next beat.
      - ``perf:slips_16``, ``perf:slips_64`` and ``perf:slips_256`` (200 slips
        each, all corrected within four pilot periods, one count each), the
