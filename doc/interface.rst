@@ -417,8 +417,7 @@ effect, is not checked on a write and reads 0. Without ``HAS_CROSS``, ``MOD``
 values 1 and 3 are refused. Without ``HAS_TRACKER``, ``base`` and ``W`` are 0,
 ``MODE.TRK_EN`` reads 0 and a write of 1 to it is refused, and the registers
 ``LOOP``, ``PRELOAD``, ``LOCK_THR`` and ``FREQ`` are unmapped.
-``CTRL.PRELOAD`` then reads 0 and ignores writes. The latency does not depend
-on the build.
+``CTRL.PRELOAD`` then reads 0 and ignores writes.
 
 Configuration commit
 --------------------
