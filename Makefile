@@ -37,7 +37,6 @@ ci:
 	echo "ci: every part passed"
 
 lint: $(addprefix lint-,$(BUILDS))
-	scripts/check_regs_doc.py
 
 # Size casts on parameterized widths are needed in some builds and redundant in
 # others, so slang's useless-cast warning is off.

@@ -1,10 +1,9 @@
 Mutants
 =======
 
-The mutants are planted faults that show whether our tests can fail. Each row
-of ``dv/mutants/mutants.tsv`` changes one operator on one line of a unit's RTL,
-and ``make mutants`` plants that fault in a copy of the repository and runs
-the row's test there. A test
+The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv``
+changes one operator on one line of a unit's RTL, and ``make mutants`` plants
+that fault in a copy of the repository and runs the row's test there. A test
 that still passes with the fault in place has a hole. The faults exist only in
 those copies and are never part of the product, and the RTL is never switched,
 parameterized or weakened to make a fault easier to catch.
