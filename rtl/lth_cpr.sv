@@ -50,11 +50,12 @@ module lth_cpr
   logic                                                 ingress_stage2_mark_s4;
   lth_sym_t       [  POLS-1:0][LANES-1:0]               ingress_stage2_sym_s4;
   lth_nco_t                                             ingress_stage2_nco_s4;
+  logic                                                 ingress_slip_valid_s44;
+  lth_nco_t                                             ingress_slip_nco_s44;
   logic                                                 ingress_slip_valid_s45;
   logic                                                 ingress_slip_mark_s45;
   logic           [  POLS-1:0][LANES-1:0]               ingress_slip_pilot_s45;
   logic                                                 ingress_slip_frame_start_s45;
-  lth_nco_t                                             ingress_slip_nco_s45;
 
   // Tracker outputs
   logic                                                 tracker_stage1_valid_s2;
@@ -136,11 +137,12 @@ module lth_cpr
       .ingress_stage2_mark_s4(ingress_stage2_mark_s4),
       .ingress_stage2_sym_s4(ingress_stage2_sym_s4),
       .ingress_stage2_nco_s4(ingress_stage2_nco_s4),
+      .ingress_slip_valid_s44(ingress_slip_valid_s44),
+      .ingress_slip_nco_s44(ingress_slip_nco_s44),
       .ingress_slip_valid_s45(ingress_slip_valid_s45),
       .ingress_slip_mark_s45(ingress_slip_mark_s45),
       .ingress_slip_pilot_s45(ingress_slip_pilot_s45),
-      .ingress_slip_frame_start_s45(ingress_slip_frame_start_s45),
-      .ingress_slip_nco_s45(ingress_slip_nco_s45)
+      .ingress_slip_frame_start_s45(ingress_slip_frame_start_s45)
   );
 
   lth_freq_tracker #(
@@ -221,6 +223,8 @@ module lth_cpr
       .clk(clk),
       .rst_n(rst_n),
       .regs_all_cfg(regs_all_cfg),
+      .ingress_slip_valid_s44(ingress_slip_valid_s44),
+      .ingress_slip_nco_s44(ingress_slip_nco_s44),
       .stage2_slip_valid_s45(stage2_slip_valid_s45),
       .stage2_slip_x2_s45(stage2_slip_x2_s45),
       .stage2_slip_phase_s45(stage2_slip_phase_s45),
@@ -229,7 +233,6 @@ module lth_cpr
       .ingress_slip_mark_s45(ingress_slip_mark_s45),
       .ingress_slip_pilot_s45(ingress_slip_pilot_s45),
       .ingress_slip_frame_start_s45(ingress_slip_frame_start_s45),
-      .ingress_slip_nco_s45(ingress_slip_nco_s45),
       .out_valid(out_valid),
       .out_sym(out_sym),
       .out_dec(out_dec),

@@ -1,8 +1,9 @@
 // Input register and history of Louth-CPR. Every accepted beat is registered
 // for stage 1 and the tracker, and then walks a short flop line that picks up
 // its NCO words at cycle 2. At cycle 4 a beat hold releases each beat to stage
-// 2 when the next beat arrives, and a second hold plus a memory delay line
-// bring the pilots, frame start, mark and NCO words to the slip corrector.
+// 2 when the next beat arrives. A second hold plus a memory delay line bring
+// the NCO words to the slip corrector at cycle 44, and the pilots, frame start
+// and mark one register later at cycle 45.
 module lth_ingress
   import lth_pkg::*;
 #(
@@ -25,11 +26,12 @@ module lth_ingress
     output logic ingress_stage2_mark_s4,
     output lth_sym_t [POLS-1:0][LANES-1:0] ingress_stage2_sym_s4,
     output lth_nco_t ingress_stage2_nco_s4,
+    output logic ingress_slip_valid_s44,
+    output lth_nco_t ingress_slip_nco_s44,
     output logic ingress_slip_valid_s45,
     output logic ingress_slip_mark_s45,
     output logic [POLS-1:0][LANES-1:0] ingress_slip_pilot_s45,
-    output logic ingress_slip_frame_start_s45,
-    output lth_nco_t ingress_slip_nco_s45
+    output logic ingress_slip_frame_start_s45
 );
 
   typedef struct packed {
@@ -164,25 +166,49 @@ module lth_ingress
   );
 
   // Delay line to the slip corrector
-  logic  side_valid_s45;
-  side_t side_s45;
+  logic  side_valid_s44;
+  side_t side_s44;
 
   lth_delay_mem #(
       .WIDTH($bits(side_t)),
-      .DEPTH(T_S2_OUT - T_S2_IN)
+      .DEPTH(T_SLIP_NCO - T_S2_IN)
   ) u_slip_line (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(side_valid_s4),
       .in_data(side_s4),
-      .out_valid(side_valid_s45),
-      .out_data(side_s45)
+      .out_valid(side_valid_s44),
+      .out_data(side_s44)
   );
 
-  assign ingress_slip_valid_s45       = side_valid_s45;
-  assign ingress_slip_mark_s45        = side_valid_s45 & side_s45.mark;
-  assign ingress_slip_pilot_s45       = side_s45.pilot;
-  assign ingress_slip_frame_start_s45 = side_s45.frame_start;
-  assign ingress_slip_nco_s45         = side_s45.nco;
+  assign ingress_slip_valid_s44 = side_valid_s44;
+  assign ingress_slip_nco_s44   = side_s44.nco;
+
+  // Cycle 45 for the flags
+  logic flags_valid_s45;
+  logic [POLS-1:0][LANES-1:0] pilot_s45;
+  logic frame_start_s45;
+  logic mark_s45;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flags_valid_s45 <= 1'b0;
+    end else begin
+      flags_valid_s45 <= side_valid_s44;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (side_valid_s44) begin
+      pilot_s45 <= side_s44.pilot;
+      frame_start_s45 <= side_s44.frame_start;
+      mark_s45 <= side_s44.mark;
+    end
+  end
+
+  assign ingress_slip_valid_s45       = flags_valid_s45;
+  assign ingress_slip_mark_s45        = flags_valid_s45 & mark_s45;
+  assign ingress_slip_pilot_s45       = pilot_s45;
+  assign ingress_slip_frame_start_s45 = frame_start_s45;
 
 endmodule

@@ -91,6 +91,7 @@ package lth_pkg;
   localparam int T_SLOPE = 26;  // slope of beat n, counted from beat n+1
   localparam int T_S2_IN = 4;  // x, base, W of beat n to stage 2, from beat n+1
   localparam int T_S2_OUT = 45;  // x2, phase, m of beat n, counted from beat n+2
+  localparam int T_SLIP_NCO = T_S2_OUT - 1;  // base, W of beat n to the slip corrector, from n+2
   localparam int T_OUT = 52;  // output register, counted from beat n+2
   localparam int LATENCY = T_OUT + 2;
   localparam int LATENCY_NO_ML = LATENCY;

@@ -1,8 +1,9 @@
 // Output stage of Louth-CPR. We scale x2 by the CORDIC gain compensation, turn
 // it back by the unwrap quadrant m, and let one lth_slip_scan per polarization
 // vote on the pilots for the slip state s. Every lane is then turned by its own
-// s, sliced with SPACING, and given its output phase. The NCO and stage-2 phase
-// are summed early, so only the quarter-turn bits are added later.
+// s, sliced with SPACING, and given its output phase. The NCO ramp of each lane
+// is registered a cycle before the stage-2 phase is added to it, and only the
+// quarter-turn bits are added later.
 module lth_slip
   import lth_pkg::*;
 #(
@@ -14,6 +15,8 @@ module lth_slip
     /* verilator lint_off UNUSEDSIGNAL */  // only MOD, SPACING, VOTE and PILOT_SEQ are used here
     input lth_pkg::lth_cfg_t regs_all_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic ingress_slip_valid_s44,
+    input lth_pkg::lth_nco_t ingress_slip_nco_s44,
     input logic stage2_slip_valid_s45,
     input lth_pkg::lth_fix_t [lth_pkg::POLS-1:0][LANES-1:0] stage2_slip_x2_s45,
     input logic [lth_pkg::POLS-1:0][LANES-1:0][lth_pkg::ANGLE_W-1:0] stage2_slip_phase_s45,
@@ -24,7 +27,6 @@ module lth_slip
     input logic ingress_slip_mark_s45,
     input logic [lth_pkg::POLS-1:0][LANES-1:0] ingress_slip_pilot_s45,
     input logic ingress_slip_frame_start_s45,
-    input lth_pkg::lth_nco_t ingress_slip_nco_s45,
     output logic out_valid,
     output lth_pkg::lth_sym_t [lth_pkg::POLS-1:0][LANES-1:0] out_sym,
     output lth_pkg::lth_dec_t [lth_pkg::POLS-1:0][LANES-1:0] out_dec,
@@ -99,6 +101,24 @@ module lth_slip
     end
   end
 
+  // Stage register 45: NCO ramp, shared by both polarizations
+  // The ingress asserts its cycle-44 valid exactly one cycle ahead of
+  // stage2_slip_valid_s45, so this register holds the beat that stage 2
+  // presents at cycle 45.
+  logic [LANES-1:0][ANGLE_W-1:0] nco_s45;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_nco_lane
+    logic [ANGLE_W-1:0] ramp;
+
+    assign ramp = ANGLE_W'(unsigned'(lane)) * $unsigned(ANGLE_W'(ingress_slip_nco_s44.freq));
+
+    always_ff @(posedge clk) begin
+      if (ingress_slip_valid_s44) begin
+        nco_s45[lane] <= ingress_slip_nco_s44.base + ramp;
+      end
+    end
+  end
+
   // Stage register 46: gain product and phase sum
   logic [POLS-1:0][LANES-1:0][ROUNDED_W-1:0] gain_re_s46;
   logic [POLS-1:0][LANES-1:0][ROUNDED_W-1:0] gain_im_s46;
@@ -114,16 +134,12 @@ module lth_slip
       logic signed [PRODUCT_W-1:0] product_im;
       logic [ANGLE_W-1:0] angle;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic [ANGLE_W-1:0] ramp;
-      logic [ANGLE_W-1:0] nco;
 
       assign product_re = PRODUCT_W'(stage2_slip_x2_s45[pol][lane].re) * GAIN + GAIN_ROUND;
       assign product_im = PRODUCT_W'(stage2_slip_x2_s45[pol][lane].im) * GAIN + GAIN_ROUND;
 
       // nco + P, rounded at the output LSB
-      assign ramp = ANGLE_W'(unsigned'(lane)) * $unsigned(ANGLE_W'(ingress_slip_nco_s45.freq));
-      assign nco = ingress_slip_nco_s45.base + ramp;
-      assign angle = nco + stage2_slip_phase_s45[pol][lane] + PHASE_ROUND;
+      assign angle = nco_s45[lane] + stage2_slip_phase_s45[pol][lane] + PHASE_ROUND;
 
       always_ff @(posedge clk) begin
         if (valid_s45) begin

@@ -21,14 +21,16 @@ module lth_ingress_checker
     input logic ingress_stage2_mark_s4,
     input lth_sym_t [POLS-1:0][LANES-1:0] ingress_stage2_sym_s4,
     input lth_nco_t ingress_stage2_nco_s4,
+    input logic ingress_slip_valid_s44,
+    input lth_nco_t ingress_slip_nco_s44,
     input logic ingress_slip_valid_s45,
     input logic ingress_slip_mark_s45,
     input logic [POLS-1:0][LANES-1:0] ingress_slip_pilot_s45,
-    input logic ingress_slip_frame_start_s45,
-    input lth_nco_t ingress_slip_nco_s45
+    input logic ingress_slip_frame_start_s45
 );
 
   localparam int SLIP_POINT = T_S2_OUT;
+  localparam int SLIP_NCO_POINT = T_SLIP_NCO;
   localparam int STAGE2_POINT = T_S2_IN;
   localparam int NCO_POINT = T_NCO;
   localparam int RING_W = 6;
@@ -48,16 +50,19 @@ module lth_ingress_checker
   // Beat numbers since reset
   logic [INDEX_W-1:0] accepted;
   logic [INDEX_W-1:0] stage2_emitted;
+  logic [INDEX_W-1:0] slip_nco_emitted;
   logic [INDEX_W-1:0] slip_emitted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accepted <= '0;
       stage2_emitted <= '0;
+      slip_nco_emitted <= '0;
       slip_emitted <= '0;
     end else begin
       if (in_valid) accepted <= accepted + 1'b1;
       if (ingress_stage2_valid_s4) stage2_emitted <= stage2_emitted + 1'b1;
+      if (ingress_slip_valid_s44) slip_nco_emitted <= slip_nco_emitted + 1'b1;
       if (ingress_slip_valid_s45) slip_emitted <= slip_emitted + 1'b1;
     end
   end
@@ -109,11 +114,13 @@ module lth_ingress_checker
   // Ring slots of the beat each stream should carry now
   logic [RING_W-1:0] stage1_slot;
   logic [RING_W-1:0] stage2_slot;
+  logic [RING_W-1:0] slip_nco_slot;
   logic [RING_W-1:0] slip_slot;
 
-  assign stage1_slot = RING_W'(accepted - 1'b1);
-  assign stage2_slot = stage2_emitted[RING_W-1:0];
-  assign slip_slot   = slip_emitted[RING_W-1:0];
+  assign stage1_slot   = RING_W'(accepted - 1'b1);
+  assign stage2_slot   = stage2_emitted[RING_W-1:0];
+  assign slip_nco_slot = slip_nco_emitted[RING_W-1:0];
+  assign slip_slot     = slip_emitted[RING_W-1:0];
 
   // Stage 1 and tracker, one cycle after acceptance
   assert property (@(posedge clk) disable iff (in_reset)
@@ -135,20 +142,24 @@ module lth_ingress_checker
           && ingress_stage2_mark_s4 == flags_ring[stage2_slot].mark
           && ingress_stage2_nco_s4 == nco_ring[stage2_slot]);
 
-  // Slip corrector, beat n when beat n+2 is at cycle 45
+  // Slip corrector, beat n when beat n+2 is at cycle 44 for the NCO words and 45 for the flags
+  assert property (@(posedge clk) disable iff (in_reset)
+      ingress_slip_valid_s44 == follows_two_pipe[SLIP_NCO_POINT]);
+  assert property (@(posedge clk) disable iff (in_reset)
+      ingress_slip_valid_s44 |-> ingress_slip_nco_s44 == nco_ring[slip_nco_slot]);
   assert property (@(posedge clk) disable iff (in_reset)
       ingress_slip_valid_s45 == follows_two_pipe[SLIP_POINT]);
   assert property (@(posedge clk) disable iff (in_reset)
       ingress_slip_valid_s45 |->
           ingress_slip_pilot_s45 == flags_ring[slip_slot].pilot
           && ingress_slip_frame_start_s45 == flags_ring[slip_slot].frame_start
-          && ingress_slip_mark_s45 == flags_ring[slip_slot].mark
-          && ingress_slip_nco_s45 == nco_ring[slip_slot]);
+          && ingress_slip_mark_s45 == flags_ring[slip_slot].mark);
 
   // Each stream trails the input by the beats its windows hold back
   assert property (@(posedge clk) disable iff (in_reset)
       stage2_emitted < accepted || accepted == 0);
-  assert property (@(posedge clk) disable iff (in_reset) slip_emitted <= stage2_emitted);
+  assert property (@(posedge clk) disable iff (in_reset) slip_nco_emitted <= stage2_emitted);
+  assert property (@(posedge clk) disable iff (in_reset) slip_emitted <= slip_nco_emitted);
 
   // No unknowns on valid outputs
   assert property (@(posedge clk) disable iff (in_reset) !$isunknown(
@@ -156,6 +167,7 @@ module lth_ingress_checker
         ingress_stage1_valid_s1,
         ingress_tracker_valid_s1,
         ingress_stage2_valid_s4,
+        ingress_slip_valid_s44,
         ingress_slip_valid_s45
       }
   ));
@@ -165,13 +177,11 @@ module lth_ingress_checker
   assert property (@(posedge clk) disable iff (in_reset) ingress_stage2_valid_s4 |-> !$isunknown(
       {ingress_stage2_sym_s4, ingress_stage2_mark_s4, ingress_stage2_nco_s4}
   ));
+  assert property (@(posedge clk) disable iff (in_reset) ingress_slip_valid_s44 |-> !$isunknown(
+      ingress_slip_nco_s44
+  ));
   assert property (@(posedge clk) disable iff (in_reset) ingress_slip_valid_s45 |-> !$isunknown(
-      {
-        ingress_slip_pilot_s45,
-        ingress_slip_mark_s45,
-        ingress_slip_frame_start_s45,
-        ingress_slip_nco_s45
-      }
+      {ingress_slip_pilot_s45, ingress_slip_mark_s45, ingress_slip_frame_start_s45}
   ));
 
 endmodule
@@ -196,9 +206,10 @@ bind lth_ingress lth_ingress_checker #(
     .ingress_stage2_mark_s4(ingress_stage2_mark_s4),
     .ingress_stage2_sym_s4(ingress_stage2_sym_s4),
     .ingress_stage2_nco_s4(ingress_stage2_nco_s4),
+    .ingress_slip_valid_s44(ingress_slip_valid_s44),
+    .ingress_slip_nco_s44(ingress_slip_nco_s44),
     .ingress_slip_valid_s45(ingress_slip_valid_s45),
     .ingress_slip_mark_s45(ingress_slip_mark_s45),
     .ingress_slip_pilot_s45(ingress_slip_pilot_s45),
-    .ingress_slip_frame_start_s45(ingress_slip_frame_start_s45),
-    .ingress_slip_nco_s45(ingress_slip_nco_s45)
+    .ingress_slip_frame_start_s45(ingress_slip_frame_start_s45)
 );

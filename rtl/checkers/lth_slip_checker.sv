@@ -10,6 +10,7 @@ module lth_slip_checker
     /* verilator lint_off UNUSEDSIGNAL */  // only MOD is checked
     input lth_cfg_t regs_all_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic ingress_slip_valid_s44,
     input logic stage2_slip_valid_s45,
     input logic ingress_slip_valid_s45,
     input logic ingress_slip_mark_s45,
@@ -40,6 +41,17 @@ module lth_slip_checker
     end else begin
       valid_history <= {valid_history[DEPTH-2:0], stage2_slip_valid_s45};
       mark_history  <= {mark_history[DEPTH-2:0], stage2_slip_valid_s45 & ingress_slip_mark_s45};
+    end
+  end
+
+  // NCO valid one cycle on
+  logic nco_valid_s45;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_valid_s45 <= 1'b0;
+    end else begin
+      nco_valid_s45 <= ingress_slip_valid_s44;
     end
   end
 
@@ -107,6 +119,8 @@ module lth_slip_checker
   assert property (@(posedge clk) disable iff (in_reset)
       stage2_slip_valid_s45 == ingress_slip_valid_s45);
 
+  assert property (@(posedge clk) disable iff (in_reset) stage2_slip_valid_s45 == nco_valid_s45);
+
   assert property (@(posedge clk) disable iff (in_reset) out_valid == valid_history[DEPTH-1]);
 
   assert property (@(posedge clk) disable iff (in_reset) slip_regs_valid_s52 == out_valid);
@@ -157,6 +171,7 @@ bind lth_slip lth_slip_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .regs_all_cfg(regs_all_cfg),
+    .ingress_slip_valid_s44(ingress_slip_valid_s44),
     .stage2_slip_valid_s45(stage2_slip_valid_s45),
     .ingress_slip_valid_s45(ingress_slip_valid_s45),
     .ingress_slip_mark_s45(ingress_slip_mark_s45),

@@ -19,6 +19,7 @@ module ingress_formal
 
   localparam int STAGE1_POINT = T_IN;
   localparam int STAGE2_POINT = T_S2_IN;
+  localparam int SLIP_NCO_POINT = T_SLIP_NCO;
   localparam int SLIP_POINT = T_S2_OUT;
   localparam int COUNT_W = 6;
 
@@ -31,11 +32,12 @@ module ingress_formal
   logic dut_stage2_mark;
   lth_sym_t [POLS-1:0][LANES-1:0] dut_stage2_sym;
   lth_nco_t dut_stage2_nco;
+  logic dut_slip_nco_valid;
+  lth_nco_t dut_slip_nco;
   logic dut_slip_valid;
   logic dut_slip_mark;
   logic [POLS-1:0][LANES-1:0] dut_slip_pilot;
   logic dut_slip_frame_start;
-  lth_nco_t dut_slip_nco;
 
   lth_ingress #(
       .LANES(LANES)
@@ -57,11 +59,12 @@ module ingress_formal
       .ingress_stage2_mark_s4(dut_stage2_mark),
       .ingress_stage2_sym_s4(dut_stage2_sym),
       .ingress_stage2_nco_s4(dut_stage2_nco),
+      .ingress_slip_valid_s44(dut_slip_nco_valid),
+      .ingress_slip_nco_s44(dut_slip_nco),
       .ingress_slip_valid_s45(dut_slip_valid),
       .ingress_slip_mark_s45(dut_slip_mark),
       .ingress_slip_pilot_s45(dut_slip_pilot),
-      .ingress_slip_frame_start_s45(dut_slip_frame_start),
-      .ingress_slip_nco_s45(dut_slip_nco)
+      .ingress_slip_frame_start_s45(dut_slip_frame_start)
   );
 
   // Start in reset
@@ -193,6 +196,7 @@ module ingress_formal
       assert (dut_stage1_valid == accepted_pipe[STAGE1_POINT]);
       assert (dut_tracker_valid == accepted_pipe[STAGE1_POINT]);
       assert (dut_stage2_valid == follows_one_pipe[STAGE2_POINT]);
+      assert (dut_slip_nco_valid == follows_two_pipe[SLIP_NCO_POINT]);
       assert (dut_slip_valid == follows_two_pipe[SLIP_POINT]);
       if (follow != IDLE && since_accept == COUNT_W'(STAGE1_POINT)) begin
         assert (dut_stage1_sym == picked_sym);
@@ -205,18 +209,21 @@ module ingress_formal
         assert (dut_stage2_mark == picked_mark);
         assert (dut_stage2_nco == picked_nco);
       end
+      if (since_second == COUNT_W'(SLIP_NCO_POINT)) begin
+        assert (dut_slip_nco_valid);
+        assert (dut_slip_nco == picked_nco);
+      end
       if (since_second == COUNT_W'(SLIP_POINT)) begin
         assert (dut_slip_valid);
         assert (dut_slip_pilot == picked_pilot);
         assert (dut_slip_frame_start == picked_frame_start);
         assert (dut_slip_mark == picked_mark);
-        assert (dut_slip_nco == picked_nco);
       end
     end
   end
 
   // Induction lemmas: where the followed beat sits inside the ingress
-  localparam int ENTRIES = SLIP_POINT - STAGE2_POINT - 1;
+  localparam int ENTRIES = SLIP_NCO_POINT - STAGE2_POINT - 1;
 
   logic in_stage1;
   logic in_stage2;
@@ -251,7 +258,7 @@ module ingress_formal
   assign in_slip_hold = since_next >= COUNT_W'(5) && (follow == WAIT_SECOND ||
       (follow == TRAVEL && since_second < COUNT_W'(5)));
   assign in_line = follow == TRAVEL && since_second >= COUNT_W'(5) &&
-      since_second <= COUNT_W'(SLIP_POINT - 1);
+      since_second <= COUNT_W'(SLIP_NCO_POINT - 1);
   assign line_slot = COUNT_W'((int'(dut.u_slip_line.g_memory.pointer) + ENTRIES -
       (int'(since_second) - STAGE2_POINT)) % ENTRIES);
 
@@ -289,8 +296,9 @@ module ingress_formal
         assert (follows_one_pipe[stage] == (accepted_pipe[stage] && seen_delay[stage-1] != 2'd0));
         assert (follows_two_pipe[stage] == (accepted_pipe[stage] && seen_delay[stage-1] == 2'd2));
       end
-      assert (dut.u_slip_line.valid_pipe[SLIP_POINT-STAGE2_POINT:1] ==
-          follows_two_pipe[SLIP_POINT:STAGE2_POINT+1]);
+      assert (dut.u_slip_line.valid_pipe[SLIP_NCO_POINT-STAGE2_POINT:1] ==
+          follows_two_pipe[SLIP_NCO_POINT:STAGE2_POINT+1]);
+      assert (dut.flags_valid_s45 == follows_two_pipe[SLIP_POINT]);
       for (int stage = 1; stage <= SLIP_POINT; stage++) begin
         if (follow == WAIT_NEXT && stage < int'(since_accept)) begin
           assert (!accepted_pipe[stage]);
@@ -354,6 +362,9 @@ module ingress_formal
       if (in_line) begin
         assert (dut.u_slip_line.g_memory.mem[line_slot] ==
             {picked_pilot, picked_frame_start, picked_mark, picked_nco});
+      end
+      if (follow == TRAVEL && since_second == COUNT_W'(SLIP_NCO_POINT)) begin
+        assert (dut.side_s44 == {picked_pilot, picked_frame_start, picked_mark, picked_nco});
       end
     end
   end

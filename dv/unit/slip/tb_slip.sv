@@ -5,19 +5,27 @@ module tb_slip;
   parameter int LANES = 8;
   parameter bit HAS_CROSS = 1'b1;
 
-  localparam int DEPTH = T_OUT - T_S2_OUT;
+  // Beats are driven at the NCO point, a cycle ahead of the other inputs
+  localparam int DEPTH = T_OUT - T_SLIP_NCO;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   lth_cfg_t regs_all_cfg = CFG_RESET;
-  logic valid_s45 = 1'b0;
-  lth_fix_t [POLS-1:0][LANES-1:0] x2_s45 = '0;
-  logic [POLS-1:0][LANES-1:0][ANGLE_W-1:0] phase_s45 = '0;
-  logic [POLS-1:0][LANES-1:0][1:0] quad_s45 = '0;
-  logic mark_s45 = 1'b0;
-  logic [POLS-1:0][LANES-1:0] pilot_s45 = '0;
-  logic frame_start_s45 = 1'b0;
-  lth_nco_t nco_s45 = '0;
+  logic valid_s44 = 1'b0;
+  lth_fix_t [POLS-1:0][LANES-1:0] x2_s44 = '0;
+  logic [POLS-1:0][LANES-1:0][ANGLE_W-1:0] phase_s44 = '0;
+  logic [POLS-1:0][LANES-1:0][1:0] quad_s44 = '0;
+  logic mark_s44 = 1'b0;
+  logic [POLS-1:0][LANES-1:0] pilot_s44 = '0;
+  logic frame_start_s44 = 1'b0;
+  lth_nco_t nco_s44 = '0;
+  logic valid_s45;
+  lth_fix_t [POLS-1:0][LANES-1:0] x2_s45;
+  logic [POLS-1:0][LANES-1:0][ANGLE_W-1:0] phase_s45;
+  logic [POLS-1:0][LANES-1:0][1:0] quad_s45;
+  logic mark_s45;
+  logic [POLS-1:0][LANES-1:0] pilot_s45;
+  logic frame_start_s45;
   logic out_valid;
   lth_sym_t [POLS-1:0][LANES-1:0] out_sym;
   lth_dec_t [POLS-1:0][LANES-1:0] out_dec;
@@ -35,6 +43,8 @@ module tb_slip;
       .clk(clk),
       .rst_n(rst_n),
       .regs_all_cfg(regs_all_cfg),
+      .ingress_slip_valid_s44(valid_s44),
+      .ingress_slip_nco_s44(nco_s44),
       .stage2_slip_valid_s45(valid_s45),
       .stage2_slip_x2_s45(x2_s45),
       .stage2_slip_phase_s45(phase_s45),
@@ -43,7 +53,6 @@ module tb_slip;
       .ingress_slip_mark_s45(mark_s45),
       .ingress_slip_pilot_s45(pilot_s45),
       .ingress_slip_frame_start_s45(frame_start_s45),
-      .ingress_slip_nco_s45(nco_s45),
       .out_valid(out_valid),
       .out_sym(out_sym),
       .out_dec(out_dec),
@@ -56,6 +65,24 @@ module tb_slip;
   );
 
   always #5 clk = ~clk;
+
+  // Cycle-45 inputs, one register after the NCO words
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s45 <= 1'b0;
+    end else begin
+      valid_s45 <= valid_s44;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    x2_s45 <= x2_s44;
+    phase_s45 <= phase_s44;
+    quad_s45 <= quad_s44;
+    mark_s45 <= mark_s44;
+    pilot_s45 <= pilot_s44;
+    frame_start_s45 <= frame_start_s44;
+  end
 
   // Expected beats
   typedef struct {
@@ -207,12 +234,12 @@ module tb_slip;
   // One beat through the model, in the order of the specification
   function automatic expect_t model_beat();
     expect_t result;
-    if (frame_start_s45) begin
+    if (frame_start_s44) begin
       frame_seen = 1'b1;
       for (int pol = 0; pol < POLS; pol++) pilot_index[pol] = 0;
     end
-    result.frame_start = frame_start_s45;
-    result.mark = mark_s45;
+    result.frame_start = frame_start_s44;
+    result.mark = mark_s44;
     for (int pol = 0; pol < POLS; pol++) begin
       int compared;
       compared = 0;
@@ -227,13 +254,13 @@ module tb_slip;
         int dec_re;
         int dec_im;
         longint angle;
-        re = sat511((longint'(x2_s45[pol][lane].re) * CINV + (1 << 17)) >>> 18);
-        im = sat511((longint'(x2_s45[pol][lane].im) * CINV + (1 << 17)) >>> 18);
+        re = sat511((longint'(x2_s44[pol][lane].re) * CINV + (1 << 17)) >>> 18);
+        im = sat511((longint'(x2_s44[pol][lane].im) * CINV + (1 << 17)) >>> 18);
         if (re == 511 || re == -511) saturated++;
-        m = int'(quad_s45[pol][lane]);
+        m = int'(quad_s44[pol][lane]);
         turn(re, im, -m);
 
-        if (pilot_s45[pol][lane] && frame_seen) begin
+        if (pilot_s44[pol][lane] && frame_seen) begin
           if (compared < PILOTS_PER_BEAT) begin
             int err;
             err = mod4(
@@ -271,9 +298,9 @@ module tb_slip;
         result.sym[pol][lane][1] = im;
         result.dec[pol][lane][0] = dec_re;
         result.dec[pol][lane][1] = dec_im;
-        result.pilot[pol][lane] = int'(pilot_s45[pol][lane]);
-        angle = (longint'(nco_s45.base) + longint'(lane) * longint'(nco_s45.freq)) % (1 << 24);
-        angle = angle + longint'(phase_s45[pol][lane]) + longint'(m + model_slip[pol]) * (1 << 22)
+        result.pilot[pol][lane] = int'(pilot_s44[pol][lane]);
+        angle = (longint'(nco_s44.base) + longint'(lane) * longint'(nco_s44.freq)) % (1 << 24);
+        angle = angle + longint'(phase_s44[pol][lane]) + longint'(m + model_slip[pol]) * (1 << 22)
             + (1 << 9);
         result.phase[pol][lane] = int'(((angle >>> 10) % 16384 + 16384) % 16384);
         if (lane == 0) begin
@@ -352,13 +379,13 @@ module tb_slip;
   // Beat at the unit input. In follow mode the pilots carry their sequence
   // entry turned by a channel offset that jumps now and then, so s has to track it.
   task automatic drive_beat(bit mark);
-    frame_start_s45 = ($urandom_range(11) == 0);
+    frame_start_s44 = ($urandom_range(11) == 0);
     if (follow && $urandom_range(59) == 0) channel_offset = $urandom_range(3);
     for (int pol = 0; pol < POLS; pol++) begin
       int index;
       bit counting;
-      index = frame_start_s45 ? 0 : pilot_index[pol];
-      counting = frame_seen || frame_start_s45;
+      index = frame_start_s44 ? 0 : pilot_index[pol];
+      counting = frame_seen || frame_start_s44;
       for (int lane = 0; lane < LANES; lane++) begin
         int span;
         int re;
@@ -366,31 +393,39 @@ module tb_slip;
         int target;
         // Mostly inside the gain range, sometimes saturating, sometimes on an axis
         span = ($urandom_range(9) == 0) ? 32767 : 22000;
-        x2_s45[pol][lane].re = Y_W'($signed($urandom_range(2 * span)) - span);
-        x2_s45[pol][lane].im = Y_W'($signed($urandom_range(2 * span)) - span);
-        if ($urandom_range(15) == 0) x2_s45[pol][lane].re = '0;
-        if ($urandom_range(15) == 0) x2_s45[pol][lane].im = Y_W'($signed($urandom_range(8)) - 4);
-        phase_s45[pol][lane] = ANGLE_W'($urandom);
-        quad_s45[pol][lane]  = 2'($urandom_range(3));
-        pilot_s45[pol][lane] = ($urandom_range(99) < pilot_percent);
-        if (follow && pilot_s45[pol][lane]) begin
+        x2_s44[pol][lane].re = Y_W'($signed($urandom_range(2 * span)) - span);
+        x2_s44[pol][lane].im = Y_W'($signed($urandom_range(2 * span)) - span);
+        if ($urandom_range(15) == 0) x2_s44[pol][lane].re = '0;
+        if ($urandom_range(15) == 0) x2_s44[pol][lane].im = Y_W'($signed($urandom_range(8)) - 4);
+        phase_s44[pol][lane] = ANGLE_W'($urandom);
+        quad_s44[pol][lane]  = 2'($urandom_range(3));
+        pilot_s44[pol][lane] = ($urandom_range(99) < pilot_percent);
+        if (follow && pilot_s44[pol][lane]) begin
           target = mod4(int'(regs_all_cfg.pilot_seq[index%PILOT_SEQ_LEN]) + channel_offset);
           if ($urandom_range(9) == 0) target = $urandom_range(3);
           re = $urandom_range(3000, 20000);
           im = $urandom_range(3000, 20000);
           if (target == 1 || target == 2) re = -re;
           if (target >= 2) im = -im;
-          turn(re, im, int'(quad_s45[pol][lane]));
-          x2_s45[pol][lane].re = Y_W'(re);
-          x2_s45[pol][lane].im = Y_W'(im);
+          turn(re, im, int'(quad_s44[pol][lane]));
+          x2_s44[pol][lane].re = Y_W'(re);
+          x2_s44[pol][lane].im = Y_W'(im);
         end
-        if (pilot_s45[pol][lane] && counting) index++;
+        if (pilot_s44[pol][lane] && counting) index++;
       end
     end
-    nco_s45.base = ANGLE_W'($urandom);
-    nco_s45.freq = FREQ_W'($urandom);
-    mark_s45 = mark;
-    valid_s45 = 1'b1;
+    nco_s44.base = ANGLE_W'($urandom);
+    nco_s44.freq = FREQ_W'($urandom);
+    mark_s44 = mark;
+    valid_s44 = 1'b1;
+  endtask
+
+  // The NCO words change in gap cycles too, so a unit that takes them on the
+  // wrong cycle is caught.
+  task automatic drive_gap();
+    valid_s44 = 1'b0;
+    nco_s44.base = ANGLE_W'($urandom);
+    nco_s44.freq = FREQ_W'($urandom);
   endtask
 
   initial begin
@@ -430,7 +465,7 @@ module tb_slip;
       // Reset in mid-traffic, with a beat in the first cycle after release
       if (step == cycles / 2) begin
         rst_n = 1'b0;
-        valid_s45 = 1'b0;
+        valid_s44 = 1'b0;
         regs_all_cfg = CFG_RESET;
         cfg_waiting = 1'b0;
         mark_free = 0;
@@ -446,8 +481,8 @@ module tb_slip;
         next_cfg = random_cfg();
         if (next_cfg.vote < beat_cfg.vote) vote_lowered++;
         regs_all_cfg = next_cfg;
-        cfg_waiting = 1'b1;
-        valid_s45 = 1'b0;
+        cfg_waiting  = 1'b1;
+        drive_gap();
         continue;
       end
 
@@ -459,7 +494,7 @@ module tb_slip;
         default: {follow, pilot_percent} = {1'b1, 32'd8};
       endcase
       if ($urandom_range(99) < gap_percent && (step % 1000) > 300) begin
-        valid_s45 = 1'b0;
+        drive_gap();
       end else begin
         drive_beat(cfg_waiting);
         if (cfg_waiting) begin
@@ -483,7 +518,7 @@ module tb_slip;
       @(negedge clk);
       cycle++;
       if (out_valid) check_output();
-      valid_s45 = 1'b0;
+      valid_s44 = 1'b0;
     end
     if (pending.size() != 0) fail("beats left", 0, 0, 0, pending.size());
 
