@@ -96,6 +96,7 @@ Stage-2 input (symbols, NCO words)    4       ``T_S2_IN``      ``n+1``
 ``theta1``                            23      ``T_S1_OUT``     ``n+1``
 Unwrap quadrant ``m``                 25      ``T_UNWRAP_OUT`` ``n+1``
 Slope into the queue                  26      ``T_SLOPE``      ``n+1``
+NCO words to the corrector            44      ``T_SLIP_NCO``   ``n+2``
 ``x2``, ``P``, ``m`` to the corrector 45      ``T_S2_OUT``     ``n+2``
 Output register                       52      ``T_OUT``        ``n+2``
 ===================================== ======= ================ ===============
@@ -127,6 +128,7 @@ Beat hold, window select and subtract                  1      35
 Turn back by ``m``, joint sum                          1      36
 Normalization                                          1      37
 Paired vectoring and rotation, fold and 15 iterations  8      45
+(Corrector NCO ramp ``base + i*W``, from cycle 44)     (1)
 Gain multiply, NCO plus ``P`` phase sum beside it      2      47
 Quadrant turn, pilot quadrant                          1      48
 Serial pilot scan                                      2      50
@@ -172,6 +174,8 @@ Signal                                 Type                      Point    From, 
 ``unwrap_stage2_quad_s25``             ``[2][LANES]`` x 2        25 (n+1) unwrap, stage 2
 ``unwrap_tracker_valid_s25``           bit                       25 (n+1) unwrap, tracker
 ``unwrap_tracker_phase_s25``           ``[2][4]`` x 18           25 (n+1) unwrap, tracker
+``ingress_slip_valid_s44``             bit                       44 (n+2) ingress, slip
+``ingress_slip_nco_s44``               ``lth_nco_t``             44 (n+2) ingress, slip
 ``stage2_slip_valid_s45``              bit                       45 (n+2) stage 2, slip
 ``stage2_slip_x2_s45``                 ``lth_fix_t [2][LANES]``  45 (n+2) stage 2, slip
 ``stage2_slip_phase_s45``              ``[2][LANES]`` x 24       45 (n+2) stage 2, slip
@@ -179,7 +183,6 @@ Signal                                 Type                      Point    From, 
 ``ingress_slip_valid_s45``             bit                       45 (n+2) ingress, slip
 ``ingress_slip_pilot_s45``             ``[2][LANES]``            45 (n+2) ingress, slip
 ``ingress_slip_frame_start_s45``       bit                       45 (n+2) ingress, slip
-``ingress_slip_nco_s45``               ``lth_nco_t``             45 (n+2) ingress, slip
 ``ingress_slip_mark_s45``              bit                       45 (n+2) ingress, slip
 ``slip_regs_valid_s52``                bit                       52 (n+2) slip, regs
 ``slip_regs_mark_s52``                 bit                       52 (n+2) slip, regs
@@ -194,6 +197,13 @@ Signal                                 Type                      Point    From, 
 ``LANES/2`` and ``3*LANES/4``. The stage-2 phase ``P`` is the A24 angle of the
 paired CORDIC. ``slip_regs_stats_s52`` is valid with ``slip_regs_valid_s52``,
 which equals ``out_valid``.
+
+The NCO words reach the slip corrector a cycle ahead of the rest of the beat.
+We register ``base + i*W`` for each lane on ``ingress_slip_valid_s44``, shared
+by both polarizations, so the phase sum at cycle 46 only adds that register,
+``P`` and the rounding constant. The ingress keeps the pilots, frame start and
+mark one register longer than the NCO words, and the slip checker asserts that
+``stage2_slip_valid_s45`` follows ``ingress_slip_valid_s44`` by one cycle.
 
 Frequency tracker loop
 ----------------------

@@ -28,9 +28,10 @@ Proof             Property                                        Size          
                   exactly ``DEPTH`` cycles                        1, 2 and 5
 ``history_``      ``lth_ingress`` hands every beat once, in       ``LANES = 4``,   unbounded, k-induction  smtbmc yices   14 s
 ``ingress``       order and with its mark, to stage 1 and the     delay line of    depth 4
-                  tracker at cycle 1, to stage 2 at cycle 4 of    41 cycles
+                  tracker at cycle 1, to stage 2 at cycle 4 of    40 cycles
                   the next beat and to the slip corrector at
-                  cycle 45 of the beat after that
+                  cycle 44 (NCO words) and 45 (flags) of the
+                  beat after that
 ``slip_vote``     ``lth_slip_scan`` equals the serial pilot vote  ``LANES = 4``    unbounded, k-induction  smtbmc         37 s
                   lane by lane, with ``VOTE`` and ``PILOT_SEQ``                    depth 6                 bitwuzla
                   taken from the marked beat on
