@@ -19,6 +19,7 @@ UNITS = {
         "rtl/lth_stage1.sv",
         "rtl/lth_stage1_term.sv",
         "rtl/lth_cordic_vector.sv",
+        "rtl/lth_cordic_stages.sv",
         "rtl/lth_window_sum.sv",
     ],
     "unwrap": ["rtl/lth_unwrap.sv", "rtl/lth_unwrap_prefix.sv"],
