@@ -10,9 +10,10 @@ import subprocess
 import sys
 import time
 
+import known_failures
+
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 EXCLUSIONS = os.path.join(ROOT, "dv/coverage/exclusions.txt")
-KNOWN = os.path.join(ROOT, "dv/tests/known_failures.txt")
 TOP_CASES = os.path.join(ROOT, "dv/tests/cases/top_tests.txt")
 RTL_LIST = os.path.join(ROOT, "rtl/lth_cpr.f")
 TARGET = 90.0
@@ -49,24 +50,6 @@ def log_line(text):
     print(text, flush=True)
 
 
-def known_entries(suite):
-    """Lines of the known-issues list for one suite: (first word, rest)."""
-    entries = []
-    with open(KNOWN) as handle:
-        for line in handle:
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            fields = line.split(None, 2)
-            if fields[0] == suite and len(fields) >= 2:
-                entries.append((fields[1], fields[2] if len(fields) > 2 else ""))
-    return entries
-
-
-def known_failure(suite, text):
-    return any(f"{first} {rest}".strip() in text for first, rest in known_entries(suite))
-
-
 # Runs
 
 def run_unit(name, directory, overrides, build, dat_dir, jobs):
@@ -79,20 +62,9 @@ def run_unit(name, directory, overrides, build, dat_dir, jobs):
         status = subprocess.call(command, stdout=handle, stderr=subprocess.STDOUT)
     with open(log) as handle:
         text = handle.read()
-    failures = []
-    closing = re.search(rf"^{name}: (\d+) passed, (\d+) failed", text, re.M)
-    if not closing:
-        failures.append(f"{name}: no closing line (exit {status})")
-    elif int(closing.group(2)) > 0:
-        named = [line for line in text.splitlines()
-                 if re.search(r"\bFAIL\b", line) and not line.startswith(" ")]
-        failures += [f"{name}: {line.strip()[:160]}" for line in named
-                     if not known_failure(name, line)]
-        if not named:
-            failures.append(f"{name}: failures reported without a FAIL line")
-    elif status != 0:
-        failures.append(f"{name}: exit {status} with no failing test")
-    summary = closing.group(0) if closing else f"{name}: no closing line"
+    verdict = known_failures.judge(name, text, status)
+    failures = [f"{name}: {problem}" for problem in verdict.problems]
+    summary = verdict.closing or f"{name}: no closing line"
     return f"{summary} ({time.time() - start:.0f} s)", failures
 
 
@@ -139,7 +111,7 @@ def run_case(variant, case, root, build, dat_dir):
     line = f"{variant} {test} {seed}"
     if status == 0 and re.search(rf"^TEST {test} seed {seed}: PASS", text, re.M):
         return True, None
-    if known_failure("top", f"{line} FAIL"):
+    if known_failures.listed("top", f"{line} FAIL"):
         log_line(f"  known failure: {line} FAIL")
         return False, None
     return False, f"top: {line} FAIL, see {run_log}"
@@ -294,7 +266,7 @@ def analyse(merged):
 
     # Cover points
     log_line("")
-    known = {first: rest for first, rest in known_entries("coverage")}
+    known = known_failures.misses("coverage")
     for group in COVERGROUPS:
         if not any(name.startswith(group + ".") for name in bins):
             errors.append(f"cover group {group} missing from the data")

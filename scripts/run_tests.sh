@@ -46,8 +46,6 @@ entries=(
   "model - 1 dv/model test"
 )
 
-known=dv/tests/known_failures.txt
-
 run_suite() {
   local name=$1 dir=$4 target=$5
   shift 5
@@ -156,46 +154,21 @@ for entry in "${entries[@]}"; do
     continue
   fi
 
-  closing=$(grep -E "^[A-Za-z0-9_]+: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
-  if [ -z "$closing" ]; then
-    echo "$name: no closing line (exit ${status:-none}); last lines of its log:"
-    tail -n 15 "$log" | sed 's/^/  /'
+  # Closing line and known failures. The checker exits with 1 for unexpected
+  # failures alone, which its counts already carry.
+  verdict=$("$(dirname "$0")/known_failures.py" "$name" "$log" "$status" "${seconds:-?}")
+  check=$?
+  if [ "$check" -gt 1 ] || ! [[ "$verdict" =~ ^[0-9]+\ [0-9]+\ [0-9]+ ]]; then
+    echo "$name: known-failure check did not run"
     failed=$((failed + 1))
     unexpected=$((unexpected + 1))
     continue
   fi
-  echo "$name: ${closing#*: } (${seconds:-?} s)"
-  p=$(sed -E 's/^[^:]*: ([0-9]+) passed.*/\1/' <<<"$closing")
-  f=$(sed -E 's/.* ([0-9]+) failed.*/\1/' <<<"$closing")
+  read -r p f u <<<"$verdict"
+  tail -n +2 <<<"$verdict"
   passed=$((passed + p))
   failed=$((failed + f))
-
-  # Every failing test must be a listed known failure
-  named=0
-  while IFS= read -r line; do
-    named=$((named + 1))
-    listed=0
-    while read -r known_suite text; do
-      case "$known_suite" in "" | \#*) continue ;; esac
-      if [ "$known_suite" = "$suite" ] && grep -qF -- "$text" <<<"$line"; then
-        listed=1
-      fi
-    done <"$known"
-    if [ "$listed" -eq 1 ]; then
-      echo "  known failure: $line"
-    else
-      echo "  FAILED: $line"
-      unexpected=$((unexpected + 1))
-    fi
-  done < <(grep -wE "FAIL" "$log" | grep -vE "^[[:space:]]" | sort -u | cut -c1-160)
-  if [ "$f" -gt "$named" ]; then
-    echo "  $name reports $f failures but names $named"
-    unexpected=$((unexpected + 1))
-  fi
-  if [ "${status:-1}" -ne 0 ] && [ "$f" -eq 0 ]; then
-    echo "  $name exited ${status:-without status} with no failing test"
-    unexpected=$((unexpected + 1))
-  fi
+  unexpected=$((unexpected + u))
 done
 
 if [ "$left_out" -gt 0 ]; then
