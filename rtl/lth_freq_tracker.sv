@@ -309,11 +309,11 @@ module lth_freq_tracker #(
     // Lock detector
     // The block average |sum >>> 8| <= LOCK_THR is the same as
     // -256 * LOCK_THR <= sum < 256 * (LOCK_THR + 1). We test both bounds on
-    // the sum that includes this beat's slope, each as one carry-save level
-    // and one add, so the decision fits beside the running-sum add.
+    // the running sum that includes this beat's slope.
     logic lock_enable;
     logic lock_step;
     logic lock_block_end;
+    logic signed [LOCK_BOUND_W-1:0] lock_sum_added;
     logic signed [LOCK_SUM_W-1:0] lock_sum_next;
     logic [LOCK_COUNT_W-1:0] lock_count_next;
     logic signed [LOCK_BOUND_W-1:0] lock_low_bound;
@@ -331,8 +331,9 @@ module lth_freq_tracker #(
 
     assign lock_low_bound = LOCK_BOUND_W'($signed({1'b0, regs_all_cfg.lock_thr, LOCK_SHIFT'(0)}));
     assign lock_high_bound = lock_low_bound + LOCK_BOUND_W'(LOCK_BLOCK);
-    assign lock_low_margin = LOCK_BOUND_W'(lock_sum) + LOCK_BOUND_W'(queue_head) + lock_low_bound;
-    assign lock_high_margin = LOCK_BOUND_W'(lock_sum) + LOCK_BOUND_W'(queue_head) - lock_high_bound;
+    assign lock_sum_added = LOCK_BOUND_W'(lock_sum) + LOCK_BOUND_W'(queue_head);
+    assign lock_low_margin = lock_sum_added + lock_low_bound;
+    assign lock_high_margin = lock_sum_added - lock_high_bound;
     assign lock_in_band = !lock_low_margin[LOCK_BOUND_W-1] & lock_high_margin[LOCK_BOUND_W-1];
 
     always_comb begin
@@ -343,7 +344,7 @@ module lth_freq_tracker #(
         lock_sum_next   = '0;
         lock_count_next = '0;
       end else if (lock_step) begin
-        lock_sum_next   = lock_sum + LOCK_SUM_W'(queue_head);
+        lock_sum_next   = LOCK_SUM_W'(lock_sum_added);
         lock_count_next = lock_count + 1'b1;
       end
       if (!lock_enable) begin
