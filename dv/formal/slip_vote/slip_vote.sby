@@ -7,10 +7,11 @@ depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang --top slip_vote_formal -G LANES=4 lth_pkg.sv lth_slip_scan.sv slip_vote_formal.sv
+read_slang --top slip_vote_formal -G LANES=4 lth_pkg.sv lth_slip_scan.sv lth_slip_vote_serial.sv slip_vote_formal.sv
 prep -top slip_vote_formal
 
 [files]
 ../../../rtl/lth_pkg.sv
 ../../../rtl/lth_slip_scan.sv
+../../../rtl/checkers/lth_slip_vote_serial.sv
 slip_vote_formal.sv

@@ -16,6 +16,7 @@ SOURCES := $(ROOT)/rtl/lth_pkg.sv \
 	$(ROOT)/rtl/lth_slicer_thresholds.sv \
 	$(ROOT)/rtl/lth_slip_scan.sv \
 	$(ROOT)/rtl/lth_slip.sv \
+	$(ROOT)/rtl/checkers/lth_slip_vote_serial.sv \
 	$(ROOT)/rtl/checkers/lth_slip_scan_checker.sv \
 	$(ROOT)/rtl/checkers/lth_slip_checker.sv \
 	$(CURDIR)/tb_slip.sv
