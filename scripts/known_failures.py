@@ -57,17 +57,15 @@ class Verdict:
         self.closing = None
         self.passed = 0
         self.failed = 0
-        self.known = []
         self.problems = []
         self.report = []
 
 
 def judge(name, text, status, seconds="?"):
-    """Judges the log text of the suite run NAME (suite:variant) that exited with
-    status (None when the log has none). A FAIL line that the list does not name,
-    more failures than FAIL lines, a missing closing line or a failed exit with no
-    failing test each add a problem."""
+    """Judges the log of one suite run, such as top:l16, whose exit status is None
+    when the log has none."""
     suite = name.split(":")[0]
+    exit_text = "none" if status is None else status
     verdict = Verdict()
     lines = text.split("\n")
     if lines and lines[-1] == "":
@@ -76,9 +74,8 @@ def judge(name, text, status, seconds="?"):
     closings = [line for line in lines if CLOSING.match(line)]
     if not closings:
         verdict.failed = 1
-        verdict.problems.append(f"no closing line (exit {none_if(status, 'none')})")
-        verdict.report.append(f"{name}: no closing line (exit {none_if(status, 'none')}); "
-                              "last lines of its log:")
+        verdict.problems.append(f"no closing line (exit {exit_text})")
+        verdict.report.append(f"{name}: no closing line (exit {exit_text}); last lines of its log:")
         verdict.report += [f"  {line}" for line in lines[-TAIL_LINES:]]
         return verdict
     verdict.closing = closings[-1]
@@ -90,7 +87,6 @@ def judge(name, text, status, seconds="?"):
     named = sorted({line for line in lines if FAIL_WORD.search(line) and not line[:1].isspace()})
     for line in (line[:LINE_LIMIT] for line in named):
         if listed(suite, line):
-            verdict.known.append(line)
             verdict.report.append(f"  known failure: {line}")
         else:
             verdict.problems.append(f"FAILED: {line}")
@@ -99,15 +95,11 @@ def judge(name, text, status, seconds="?"):
     if verdict.failed > len(named):
         verdict.problems.append(f"reports {verdict.failed} failures but names {len(named)}")
         verdict.report.append(f"  {name} reports {verdict.failed} failures but names {len(named)}")
-    if (1 if status is None else status) != 0 and verdict.failed == 0:
-        verdict.problems.append(f"exited {none_if(status, 'without status')} with no failing test")
-        verdict.report.append(f"  {name} exited {none_if(status, 'without status')} "
-                              "with no failing test")
+    if status != 0 and verdict.failed == 0:
+        exited = "without status" if status is None else status
+        verdict.problems.append(f"exited {exited} with no failing test")
+        verdict.report.append(f"  {name} exited {exited} with no failing test")
     return verdict
-
-
-def none_if(status, word):
-    return word if status is None else status
 
 
 def main():
