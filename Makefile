@@ -63,7 +63,7 @@ test:
 coverage:
 	scripts/coverage.py $(BUILD_DIR)/coverage $(JOBS)
 
-FORMAL_PROOFS := unwrap window_sum history slip_vote commit
+FORMAL_PROOFS := unwrap window_sum history slip_vote commit copies
 
 formal:
 	@failed=0; for proof in $(FORMAL_PROOFS); do \

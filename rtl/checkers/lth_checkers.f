@@ -9,3 +9,4 @@ rtl/checkers/lth_slip_checker.sv
 rtl/checkers/lth_regs_checker.sv
 rtl/checkers/lth_stage2_checker.sv
 rtl/checkers/lth_freq_tracker_checker.sv
+rtl/checkers/lth_stage2_cfg_checker.sv

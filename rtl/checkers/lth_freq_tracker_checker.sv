@@ -148,6 +148,13 @@ module lth_freq_tracker_checker
       }
   ));
 
+  // The preload of the marked beat sets W for the next beat
+  if (HAS_TRACKER) begin : g_preload
+    assert property (@(posedge clk) disable iff (in_reset)
+        marked_s1 && regs_all_cfg.preload_req |=>
+        tracker_stage1_nco_s2.freq == $past(regs_all_cfg.preload));
+  end
+
   // Loop gains of a committed configuration are legal
   assert property (@(posedge clk) disable iff (in_reset)
       marked_s1 |-> regs_all_cfg.ki >= KI_MIN && regs_all_cfg.ki <= GAIN_MAX);

@@ -1,6 +1,7 @@
 // Assertions of the stage-1 estimator
 module lth_stage1_checker #(
-    parameter int LANES = 128
+    parameter int LANES  = 128,
+    parameter int GROUPS = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,13 +15,18 @@ module lth_stage1_checker #(
     input logic signed [lth_pkg::POLS-1:0][LANES-1:0][lth_pkg::THETA1_W-1:0] stage1_unwrap_theta1_s23,
     input logic [lth_pkg::POLS-1:0] window_re_valid,
     input logic [lth_pkg::POLS-1:0] window_im_valid,
-    input logic joint_valid_s15
+    input logic joint_valid_s15,
+    input logic [GROUPS-1:0][lth_pkg::WEIGHTS*lth_pkg::WEIGHT_W+2:0] weight_copy,
+    input logic [lth_pkg::N1_W-2:0] window_half,
+    input logic window_joint
 );
 
   import lth_pkg::*;
 
+  localparam int T_WEIGHT = 8;
   localparam int T_TERM = 11;
   localparam int T_WINDOW = 15;
+  localparam int HALF_W = N1_W - 1;
 
   logic seen;
   logic valid_s2;
@@ -78,6 +84,52 @@ module lth_stage1_checker #(
       regs_all_cfg.weights
   ));
 
+  // Copies against the configuration each beat entered under. The package
+  // reset N1 of 17 is beyond 2 * LANES - 1 at LANES 4 and 8, and the stage
+  // takes it as the longest window, so the expected h1 is capped the same way.
+  function automatic logic [HALF_W-1:0] expected_half(logic [N1_W-1:0] n1);
+    logic [N1_W-1:0] half;
+
+    half = (n1 - N1_W'(1)) >> 1;
+    return (half > N1_W'(LANES - 1)) ? HALF_W'(LANES - 1) : HALF_W'(half);
+  endfunction
+
+  localparam int TABLE_W = WEIGHTS * WEIGHT_W;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_weight_copy
+    logic [2:0] weight_rshift;
+    logic [TABLE_W-1:0] weight_table;
+
+    assign weight_rshift = weight_copy[g][TABLE_W+:3];
+    assign weight_table  = weight_copy[g][TABLE_W-1:0];
+
+    a_weight_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) front_valid[T_WEIGHT] |->
+        weight_rshift == $past(regs_all_cfg.rshift, T_WEIGHT - 1) &&
+        weight_table == $past(regs_all_cfg.weights, T_WEIGHT - 1));
+
+    a_weight_copy_at_mark :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(front_valid[T_WEIGHT] && front_mark[T_WEIGHT]) |-> $stable(
+        weight_rshift
+    ) && $stable(
+        weight_table
+    ));
+  end
+
+  a_window_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) front_valid[T_TERM] |->
+      window_half == expected_half($past(regs_all_cfg.n1, T_TERM - 1)) &&
+      window_joint == $past(regs_all_cfg.joint, T_TERM - 1));
+
+  a_window_copy_at_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(front_valid[T_TERM] && front_mark[T_TERM]) |-> $stable(
+      window_half
+  ) && $stable(
+      window_joint
+  ));
+
   a_theta1_known :
   assert property (@(posedge clk) disable iff (!rst_n) stage1_unwrap_valid_s23 |-> !$isunknown(
       stage1_unwrap_theta1_s23
@@ -90,7 +142,8 @@ module lth_stage1_checker #(
 endmodule
 
 bind lth_stage1 lth_stage1_checker #(
-    .LANES(LANES)
+    .LANES (LANES),
+    .GROUPS(GROUPS)
 ) u_stage1_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
@@ -102,5 +155,8 @@ bind lth_stage1 lth_stage1_checker #(
     .stage1_unwrap_theta1_s23(stage1_unwrap_theta1_s23),
     .window_re_valid         (window_re_valid),
     .window_im_valid         (window_im_valid),
-    .joint_valid_s15         (joint_valid_q[T_WINDOW])
+    .joint_valid_s15         (joint_valid_q[T_WINDOW]),
+    .weight_copy             (weight_cfg_q),
+    .window_half             (window_cfg_q.half),
+    .window_joint            (window_cfg_q.joint)
 );
