@@ -143,10 +143,15 @@ The stage-2 copy proof fails at ``LANES = 4`` (task ``stage2_l4``, run by
 hand with ``make -C dv/formal/copies formal TASKS=stage2_l4``), so ``make
 formal`` runs it at ``LANES = 8``. At ``LANES = 4``, ``lth_regs`` resets ``N2``
 to 7, but ``lth_stage2_cfg`` resets both banks from the package value of 15.
-The solver's trace is the first beat after reset, unmarked, whose h2 reads 7
-where 3 is expected, and 7 is beyond the ``LANES - 1`` that the window sum
-takes. Every beat before the first commit after reset is affected. The bank
-checker starts from the package value too, so simulation does not flag it.
+The base case fails one cycle after reset, where the bank of the current
+epoch holds h2 = 7 and the reset ``N2`` of 7 needs 3. With the lemmas left
+out, a bounded run of 6 cycles ends at the read itself: the first beat after
+reset, unmarked, reads h2 = 7 one cycle after its cycle 4. A value of 7 is
+beyond the ``LANES - 1`` that the window sum takes, and every beat before the
+first commit after reset is affected. The bank checker starts from the
+package value too, so it does not flag this. The top-level ``reset`` test,
+which is not in the list for the ``LANES = 4`` builds, stops on the window
+sum's range assertion when run on ``l4_nocross`` with seed 8.
 
 The proofs follow the stage-1 copies to the points where the terms and the
 window sums read them, and not into those datapaths. The cover statements in

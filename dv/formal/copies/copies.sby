@@ -10,7 +10,8 @@ tracker
 [options]
 mode prove
 stage1: depth 12
-banks: depth 1
+stage2: depth 1
+stage2_l4: depth 3
 tracker: depth 1
 
 [engines]
