@@ -152,7 +152,9 @@ module lth_freq_tracker_checker
   if (HAS_TRACKER) begin : g_preload
     assert property (@(posedge clk) disable iff (in_reset)
         marked_s1 && regs_all_cfg.preload_req |=>
-        tracker_stage1_nco_s2.freq == $past(regs_all_cfg.preload));
+        tracker_stage1_nco_s2.freq == $past(
+        regs_all_cfg.preload
+    ));
   end
 
   // Loop gains of a committed configuration are legal

@@ -105,8 +105,11 @@ module lth_stage1_checker #(
 
     a_weight_copy :
     assert property (@(posedge clk) disable iff (!rst_n) front_valid[T_WEIGHT] |->
-        weight_rshift == $past(regs_all_cfg.rshift, T_WEIGHT - 1) &&
-        weight_table == $past(regs_all_cfg.weights, T_WEIGHT - 1));
+        weight_rshift == $past(
+        regs_all_cfg.rshift, T_WEIGHT - 1
+    ) && weight_table == $past(
+        regs_all_cfg.weights, T_WEIGHT - 1
+    ));
 
     a_weight_copy_at_mark :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,8 +122,11 @@ module lth_stage1_checker #(
 
   a_window_copy :
   assert property (@(posedge clk) disable iff (!rst_n) front_valid[T_TERM] |->
-      window_half == expected_half($past(regs_all_cfg.n1, T_TERM - 1)) &&
-      window_joint == $past(regs_all_cfg.joint, T_TERM - 1));
+      window_half == expected_half(
+      $past(regs_all_cfg.n1, T_TERM - 1)
+  ) && window_joint == $past(
+      regs_all_cfg.joint, T_TERM - 1
+  ));
 
   a_window_copy_at_mark :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -69,7 +69,7 @@ module lth_stage2_cfg_checker #(
       end
     end else begin
       load_pending <= {load_pending[1], capture};
-      load_epoch <= {load_epoch[1], !parity};
+      load_epoch   <= {load_epoch[1], !parity};
       if (capture) begin
         parity <= !parity;
         committed[!parity] <= '{
@@ -102,7 +102,9 @@ module lth_stage2_cfg_checker #(
         !(load_pending[1] && load_epoch[1] == slice_epoch) &&
         !(load_pending[2] && load_epoch[2] == slice_epoch) |->
         slice_mod[g] == committed[slice_epoch].mod &&
-        slice_threshold[g] == expected_threshold(committed[slice_epoch].spacing));
+        slice_threshold[g] == expected_threshold(
+        committed[slice_epoch].spacing
+    ));
   end
   /* verilator lint_on SYNCASYNCNET */
 

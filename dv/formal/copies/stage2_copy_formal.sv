@@ -47,8 +47,7 @@ module stage2_copy_formal
     return SCALED_SPACING_W'(product >> 12);
   endfunction
 
-  function automatic logic [4:0][TH_W-1:0] expected_threshold(
-      logic [SCALED_SPACING_W-1:0] scaled);
+  function automatic logic [4:0][TH_W-1:0] expected_threshold(logic [SCALED_SPACING_W-1:0] scaled);
     logic [4:0][TH_W-1:0] threshold;
 
     for (int j = 1; j <= 5; j++) begin
@@ -122,8 +121,9 @@ module stage2_copy_formal
   logic [SCALED_SPACING_W-1:0] beat_scaled;
 
   assign marked = valid && mark;
-  assign beat_fields = marked ? '{mod: cfg.mod, joint: cfg.joint, n2: cfg.n2, spacing: cfg.spacing} :
-      committed;
+  assign beat_fields = marked ?
+      '{mod: cfg.mod, joint: cfg.joint, n2: cfg.n2, spacing: cfg.spacing}
+      : committed;
   assign beat_scaled = marked ? scaled_spacing(cfg.spacing) : committed_scaled;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -264,11 +264,14 @@ module stage2_copy_formal
       if (started && rst_n) begin
         if (!marked_past[1] && !marked_past[2]) begin
           assert (dut.g_group[g].slicer_cfg[parity].mod == committed.mod);
-          assert (dut.g_group[g].slicer_cfg[parity].threshold ==
-                  expected_threshold(committed_scaled));
+          assert (dut.g_group[g].slicer_cfg[parity].threshold == expected_threshold(
+              committed_scaled
+          ));
         end
         assert (dut.g_group[g].slicer_cfg[!parity].mod == previous.mod);
-        assert (dut.g_group[g].slicer_cfg[!parity].threshold == expected_threshold(previous_scaled));
+        assert (dut.g_group[g].slicer_cfg[!parity].threshold == expected_threshold(
+            previous_scaled
+        ));
       end
     end
   end
