@@ -7,6 +7,7 @@ export TMPDIR ?= /tmp
 RTL_F := rtl/lth_cpr.f
 CHECKERS_F := rtl/checkers/lth_checkers.f
 BUILDS := default no_ml no_cross no_tracker
+FORMAL_PROOFS := unwrap window_sum history slip_vote commit copies
 
 params_default :=
 params_no_ml := HAS_ML=0
@@ -18,7 +19,7 @@ params_no_tracker := HAS_TRACKER=0
 ELAB_LANES ?= 16
 
 .PHONY: all ci lint elab test coverage synth synth-lane formal mutants pnr gate clean \
-	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(FORMAL_PROOFS))
 
 all: ci
 
@@ -31,8 +32,7 @@ ci:
 	@failed=""; \
 	$(MAKE) -j$(JOBS) lint elab || failed="$$failed lint-elab"; \
 	MUTANTS_JOBS=$(CI_MUTANT_ROWS) $(MAKE) -k -j2 test mutants || failed="$$failed test-mutants"; \
-	$(MAKE) coverage || failed="$$failed coverage"; \
-	$(MAKE) formal || failed="$$failed formal"; \
+	$(MAKE) -k -j2 coverage formal || failed="$$failed coverage-formal"; \
 	if [ -n "$$failed" ]; then echo "ci: failed in$$failed"; exit 1; fi; \
 	echo "ci: every part passed"
 
@@ -63,12 +63,12 @@ test:
 coverage:
 	scripts/coverage.py $(BUILD_DIR)/coverage $(JOBS)
 
-FORMAL_PROOFS := unwrap window_sum history slip_vote commit copies
-
+# Proofs run side by side; -k lets every proof finish and report.
 formal:
-	@failed=0; for proof in $(FORMAL_PROOFS); do \
-	  $(MAKE) -C dv/formal/$$proof formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal_$$proof || failed=1; \
-	done; exit $$failed
+	$(MAKE) -k -j$(words $(FORMAL_PROOFS)) $(addprefix formal-,$(FORMAL_PROOFS))
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	$(MAKE) -C dv/formal/$* formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal_$*
 
 synth:
 	scripts/synth.sh $(BUILD_DIR)/synth

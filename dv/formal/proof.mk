@@ -10,22 +10,36 @@ TASKS ?=
 
 .PHONY: formal clean
 
+# Tasks run side by side, each writing its verdict line, and the count is
+# taken once all have ended.
 formal:
 	@mkdir -p $(BUILD_DIR)
-	@passed=0; failed=0; \
+	@for task in $(if $(TASKS),$(TASKS),prove); do \
+	  ( name=$(PROOF)_$$task; \
+	    work=$(BUILD_DIR)/$$task; \
+	    rm -f $(BUILD_DIR)/$$task.verdict; \
+	    start=$$(date +%s); \
+	    sby -f -d $$work $(SBY_FILE) $(if $(TASKS),$$task) >$(BUILD_DIR)/$$task.out 2>&1; \
+	    status=$$(cut -d' ' -f1 $$work/status 2>/dev/null); \
+	    seconds=$$(( $$(date +%s) - start )); \
+	    if [ "$$status" = PASS ]; then \
+	      echo "PASS: $$name ($$seconds s)" >$(BUILD_DIR)/$$task.verdict; \
+	    else \
+	      { tail -n 20 $(BUILD_DIR)/$$task.out; \
+	        echo "FAIL: $$name, status $${status:-none} ($$seconds s)"; } >$(BUILD_DIR)/$$task.verdict; \
+	    fi ) & \
+	done; \
+	wait; \
+	passed=0; failed=0; \
 	for task in $(if $(TASKS),$(TASKS),prove); do \
-	  name=$(PROOF)_$$task; \
-	  work=$(BUILD_DIR)/$$task; \
-	  start=$$(date +%s); \
-	  sby -f -d $$work $(SBY_FILE) $(if $(TASKS),$$task) >$(BUILD_DIR)/$$task.out 2>&1; \
-	  status=$$(cut -d' ' -f1 $$work/status 2>/dev/null); \
-	  seconds=$$(( $$(date +%s) - start )); \
-	  if [ "$$status" = PASS ]; then \
-	    echo "PASS: $$name ($$seconds s)"; \
+	  if [ ! -s $(BUILD_DIR)/$$task.verdict ]; then \
+	    echo "FAIL: $(PROOF)_$$task, no verdict"; \
+	    failed=$$((failed + 1)); \
+	  elif tail -n 1 $(BUILD_DIR)/$$task.verdict | grep -q '^PASS: '; then \
+	    cat $(BUILD_DIR)/$$task.verdict; \
 	    passed=$$((passed + 1)); \
 	  else \
-	    tail -n 20 $(BUILD_DIR)/$$task.out; \
-	    echo "FAIL: $$name, status $${status:-none} ($$seconds s)"; \
+	    cat $(BUILD_DIR)/$$task.verdict; \
 	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
