@@ -80,24 +80,60 @@ missing=$(comm -23 "$out/cell_types.txt" "$out/cell_models.txt")
 echo "netlist: $instances cell instances of $(wc -l <"$out/cell_types.txt") types, all in the platform's cell models" |
   tee -a "$summary"
 
-# Top-level test against the reference model, netlist in place of the RTL
-# Cells stay modules of their own, so Verilator compiles each type once
+# Reset from X in Icarus with the cell models as they are. It runs beside the
+# Verilator build and test and is collected at the end.
+reset_log="$out/reset.log"
+reset_status="$out/reset_status.txt"
+rm -f "$reset_status"
+(
+  start=$(date +%s)
+  if ! iverilog -g2012 -gno-specify -o "$out/reset_tb.vvp" -s lth_gate_reset_tb \
+      dv/gate/lth_gate_reset_tb.sv "$gate_netlist" "${cell_models[@]}" >"$out/reset_build.log" 2>&1; then
+    echo "Icarus build FAILED (log $out/reset_build.log)" >"$reset_status"
+    exit 0
+  fi
+  timeout 5400 vvp -n "$out/reset_tb.vvp" >"$reset_log" 2>&1 || true
+  echo "done in $(seconds_since "$start") s" >"$reset_status"
+) &
+reset_pid=$!
+
+# Top-level test against the reference model, netlist in place of the RTL.
+# Verilator needs about 35 kB per instance of the platform's cell models and
+# can let a flop built from their UDPs see the new value of the flop before
+# it, so the test runs on a flat copy of the netlist instead. Every cell there
+# is an assignment or a flop built from its liberty function, and yosys proves
+# each combinational function equal to the platform's Verilog model first.
+sim_netlist="$out/lth_cpr_sim.v"
+start=$(date +%s)
+# shellcheck disable=SC2086
+python3 scripts/gate_sim_netlist.py --liberty $libs --functions "$out/cell_functions.v" \
+  "$netlist" "$sim_netlist" >"$out/sim_netlist.log" 2>&1 ||
+  fail "simulation netlist FAILED (log $out/sim_netlist.log)"
+comb_models=()
+for group in AO INVBUF OA SIMPLE; do
+  awk -f scripts/gate_cells.awk "$stdcell"/asap7sc7p5t_${group}_RVT_*.v >"$out/cells_$group.v"
+  comb_models+=("$out/cells_$group.v")
+done
+comb_types=$(grep -o '^module [A-Za-z0-9_]*' "$out/cell_functions.v" | awk '{print $2}')
+GATE_COMB_MODELS="${comb_models[*]}" GATE_COMB_TYPES="$(echo $comb_types)" \
+  GATE_FUNCTIONS="$out/cell_functions.v" yosys -q -l "$out/cell_check.log" -c scripts/gate_cell_check.tcl \
+  >/dev/null 2>&1 || fail "cell functions differ from the Verilog models (log $out/cell_check.log)"
+proved=$(grep -c '^cell check: .* equal' "$out/cell_check.log" || true)
+[ "$proved" -eq "$(echo $comb_types | wc -w)" ] || fail "cell check proved $proved types only"
+echo "sim netlist: $(tail -1 "$out/sim_netlist.log" | cut -d' ' -f2-), $proved gate functions proved equal" \
+  "to the Verilog models, $(seconds_since "$start") s" | tee -a "$summary"
+
 {
-  echo '`verilator_config'
-  echo 'lint_off -rule SPECIFYIGN -file "*/stdcell/*"'
-  sed 's/.*/no_inline -module "&"/' "$out/cell_types.txt"
-} >"$out/cells.vlt"
-{
-  echo "$out/cells.vlt"
   echo "$repo/rtl/lth_pkg.sv"
   echo "$repo/dv/gate/lth_cpr.sv"
-  echo "$gate_netlist"
-  printf "%s\n" "${cell_models[@]}"
+  echo "$sim_netlist"
 } >"$out/gate.f"
 start=$(date +%s)
-if ! make -C dv/tb build VARIANT=l4 JOBS="$jobs" BUILD_DIR="$out/tb" DUT_F="$out/gate.f" \
-    RTL_SOURCES="$gate_netlist $repo/dv/gate/lth_cpr.sv" CHECKERS= >"$out/tb_build.log" 2>&1; then
+if ! (ulimit -v "$memory_kb" &&
+  make -C dv/tb build VARIANT=l4 JOBS="$jobs" OPT=-O0 COPT=-O0 BUILD_DIR="$out/tb" DUT_F="$out/gate.f" \
+    RTL_SOURCES="$sim_netlist $repo/dv/gate/lth_cpr.sv" CHECKERS=) >"$out/tb_build.log" 2>&1; then
   tail -20 "$out/tb_build.log"
+  wait "$reset_pid" || true
   fail "testbench build FAILED (log $out/tb_build.log)"
 fi
 echo "tb build: $(seconds_since "$start") s" | tee -a "$summary"
@@ -106,25 +142,22 @@ start=$(date +%s)
 test_log="$out/test_$test_name.log"
 timeout 3600 "$out/tb/Vlth_tb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
   +TEST="$test_name" +SEED="$seed" >"$test_log" 2>&1 || true
-result=$(grep -m1 "^TEST $test_name seed $seed: PASS" "$test_log" || true)
-if [ -z "$result" ]; then
+test_result=$(grep -m1 "^TEST $test_name seed $seed: PASS" "$test_log" || true)
+if [ -n "$test_result" ]; then
+  echo "test: $test_result, $(seconds_since "$start") s" | tee -a "$summary"
+else
   grep -m3 "FAIL\|Error\|error" "$test_log" || tail -5 "$test_log"
-  fail "test $test_name seed $seed FAILED after $(seconds_since "$start") s (log $test_log)"
+  echo "gate: test $test_name seed $seed FAILED after $(seconds_since "$start") s (log $test_log)" |
+    tee -a "$summary"
 fi
-echo "test: $result, $(seconds_since "$start") s" | tee -a "$summary"
 
-# Reset from X in Icarus with the cell models as they are
-start=$(date +%s)
-if ! iverilog -g2012 -gno-specify -o "$out/reset_tb.vvp" -s lth_gate_reset_tb \
-    dv/gate/lth_gate_reset_tb.sv "$gate_netlist" "${cell_models[@]}" >"$out/reset_build.log" 2>&1; then
-  tail -20 "$out/reset_build.log"
-  fail "Icarus build FAILED (log $out/reset_build.log)"
-fi
-reset_log="$out/reset.log"
-timeout 3600 vvp -n "$out/reset_tb.vvp" >"$reset_log" 2>&1 || true
+wait "$reset_pid" || true
+[ -s "$reset_status" ] || fail "reset from X did not finish"
+grep -q '^done' "$reset_status" || fail "reset from X: $(cat "$reset_status")"
 grep -E "^(X at|idle:|traffic:|XCHECK)" "$reset_log" || true
 result=$(grep -m1 "^XCHECK PASS" "$reset_log" || true)
-[ -n "$result" ] || fail "reset from X FAILED after $(seconds_since "$start") s (log $reset_log)"
-echo "reset: $result, $(seconds_since "$start") s" | tee -a "$summary"
+[ -n "$result" ] || fail "reset from X FAILED, $(cat "$reset_status") (log $reset_log)"
+echo "reset: $result, $(cut -d' ' -f3- "$reset_status")" | tee -a "$summary"
+[ -n "$test_result" ] || fail "test $test_name FAILED"
 
 echo "gate: PASS" | tee -a "$summary"
