@@ -7,8 +7,11 @@ repo=$(pwd)
 lanes=4
 test_name=${GATE_TEST:-mods}
 seed=${GATE_SEED:-2}
-jobs=${GATE_JOBS:-2}
-memory_kb=${GATE_MEMORY_KB:-3500000}
+# One compile job, since the Icarus check runs beside the testbench build. The
+# limit applies to Yosys, Verilator and the compiler each, and the largest
+# process of a build reached 4.7 GB.
+jobs=${GATE_JOBS:-1}
+memory_kb=${GATE_MEMORY_KB:-7000000}
 
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 stdcell="$FLOW_HOME/platforms/asap7/verilog/stdcell"

@@ -75,7 +75,7 @@ be on the path.
 | `make synth` | Synthesis on ASAP7 and timing at the slow corner, 480 MHz, of the jobs in `syn/synth_jobs.txt` (not in CI; the top-level jobs have not finished, see known issues) |
 | `make synth-lane` | One-lane synthesis and timing of the datapath blocks (not in CI) |
 | `make pnr` | Layout of the units with the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, checked by `scripts/pnr_check.py` (not in CI; no layout has finished yet, see known issues) |
-| `make gate` | Netlist of the default build at `LANES = 4`, one top-level test on it, and a reset check from X in Icarus (not in CI; has not passed yet, see known issues) |
+| `make gate` | Flattened ASAP7 netlist of the default build at `LANES = 4`, the top-level test `mods` on it in Verilator, and a reset check from X in Icarus with the platform's cell models (not in CI; about 40 minutes of synthesis, then 25 minutes with both checks side by side) |
 
 ## Measured results
 
@@ -96,6 +96,7 @@ named in the row on this revision.
 | Test plan cover bins (`make coverage`) | 61 of 62; `CNT_SAT` is a known miss |
 | Mutants (`make mutants`) | 29 of 30 killed; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/mutants.rst`) |
 | `.ci/run` on a clean clone, 8 cores | 58 minutes (see known issues) |
+| Gate-level checks on the 439,723-cell netlist of `LANES = 4` (`make gate`) | `mods` seed 2 passes with 382 beats compared, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X |
 
 Verilator instruments blocks of statements and the arms of `if` and `?:`, but
 not continuous assignments, so the coverage counts only the lines inside
@@ -168,7 +169,7 @@ Failing tests stay in the suite and are listed in
 | Slip corrector NCO ramp and phase sum at cycle 46 | measured -209.1 ps in one synthesis and +186.3 ps in a second of the same RTL, at lane 3 of a 4-lane build; the ramp is wider at lane 127. Registering `base + lane * W` a cycle earlier is the planned fix |
 | Layout (`make pnr`) | no layout has finished. The paired-CORDIC lane (18,812 cells) and the window sum at 8 lanes (16,828 cells) reached detailed routing with positive setup and hold slack at both corners after global routing, and were stopped; the other units were not run |
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
-| Gate-level checks (`make gate`) | the 417,643-cell netlist of `LANES = 4` was built, but the top-level test on it was not run, because Verilator needed more than 4 GB for it. The reset check from X found `out_frame_start` unknown until the first beat, which is now reset in RTL, and was not rerun on a new netlist |
+| Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`), and each of the 40 gate functions used is proved equal to the platform's Verilog model by Yosys first. Flop functions are taken from the liberty file without such a proof. The reset check in Icarus uses the unmodified models |
 | Lock indication at narrow `LANES` | the reset `LOCK_THR` is derived for `LANES = 128`; a given offset gives a block average in proportion to `LANES`, so at `LANES = 16` the threshold stands for about 55 MHz and `LOCK` can rise before a slow loop has pulled in |
 | CI takes longer than its half-hour aim | the last run of `.ci/run` on a clean clone with an empty HOME took 58 minutes on 8 cores. The four `LANES = 128` testbench builds take 17 to 27 minutes each and set the pace; coverage took 5.5 minutes and the proofs about 2. That run failed only because the m22 proof did not list the shared CORDIC stage module, which was then added and the proof passed on its own; the full run was not repeated |
 | Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the tests start 0.1% beyond the specified range |
