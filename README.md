@@ -96,7 +96,7 @@ named in the row on this revision.
 | Test plan cover bins (`make coverage`) | 61 of 62; `CNT_SAT` is a known miss |
 | Mutants (`make mutants`) | 29 of 30 killed; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/mutants.rst`) |
 | `.ci/run` on a clean clone, 8 cores | 58 minutes (see known issues) |
-| Gate-level checks on the 439,723-cell netlist of `LANES = 4` (`make gate`) | `mods` seed 2 passes with 382 beats compared, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X |
+| Gate-level checks on the 439,723-cell netlist of `LANES = 4` (`make gate`, on the RTL before the slip corrector's early NCO ramp and the tracker's shared lock sum) | `mods` seed 2 passes with 382 beats compared, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X |
 
 Verilator instruments blocks of statements and the arms of `if` and `?:`, but
 not continuous assignments, so the coverage counts only the lines inside
