@@ -106,11 +106,12 @@ module link_formal
       .ingress_stage2_mark_s4(),
       .ingress_stage2_sym_s4(),
       .ingress_stage2_nco_s4(),
+      .ingress_slip_valid_s44(),
+      .ingress_slip_nco_s44(),
       .ingress_slip_valid_s45(),
       .ingress_slip_mark_s45(),
       .ingress_slip_pilot_s45(),
-      .ingress_slip_frame_start_s45(),
-      .ingress_slip_nco_s45()
+      .ingress_slip_frame_start_s45()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
