@@ -205,6 +205,7 @@ module lth_stage2
     logic joint_s35;
 
     lth_stage2_cfg #(
+        .LANES (LANES),
         .GROUPS(GROUPS),
         .TH_W  (TH_W),
         .HALF_W(HALF_W)

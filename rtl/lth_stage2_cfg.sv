@@ -4,6 +4,7 @@
 // and read the bank back at each point where a field is used. The scaled
 // spacing and its thresholds are computed once per commit.
 module lth_stage2_cfg #(
+    parameter int LANES  = 128,
     parameter int GROUPS = 8,
     parameter int TH_W   = 20,
     parameter int HALF_W = 5
@@ -52,7 +53,13 @@ module lth_stage2_cfg #(
         TH_W'(2 * RESET_SCALED_SPACING)
       }
   };
-  localparam beat_cfg_t BEAT_CFG_RESET = '{joint: CFG_RESET.joint, half: CFG_RESET.n2[N2_W-1:1]};
+
+  // CFG_RESET holds N2 = 15, which is longer than two beats at LANES 4. We clamp
+  // it to the legal maximum here, as the registers do, so the reset banks agree
+  // with the reset value of WINDOW.
+  localparam int N2_LIMIT = (2 * LANES - 1 < N2_MAX) ? 2 * LANES - 1 : N2_MAX;
+  localparam int N2_RESET = (N2_LIMIT < int'(CFG_RESET.n2)) ? N2_LIMIT : int'(CFG_RESET.n2);
+  localparam beat_cfg_t BEAT_CFG_RESET = '{joint: CFG_RESET.joint, half: HALF_W'(N2_RESET >> 1)};
 
   // Bank index and per-beat fields
   logic cfg_epoch;
