@@ -20,6 +20,7 @@ RTL := $(ROOT)/rtl/lth_pkg.sv \
        $(ROOT)/rtl/lth_slicer_thresholds.sv \
        $(ROOT)/rtl/lth_stage2_cfg.sv \
        $(ROOT)/rtl/lth_stage2.sv \
+       $(ROOT)/rtl/checkers/lth_window_sum_checker.sv \
        $(ROOT)/rtl/checkers/lth_stage2_checker.sv
 MODEL := $(ROOT)/dv/unit/stage2/tb_stage2_model_pkg.sv
 BENCHES := $(ROOT)/dv/unit/stage2/tb_stage2.sv $(ROOT)/dv/unit/stage2/tb_slicer.sv

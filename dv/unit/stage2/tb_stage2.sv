@@ -139,7 +139,7 @@ module tb_stage2;
     real phase;
 
     cfg_count = 1;
-    cfgs[0] = '{modulation: 0, joint: 1'b0, n2: 15, spacing: 1024};
+    cfgs[0] = '{modulation: 0, joint: 1'b0, n2: (NMAX2 < 15) ? NMAX2 : 15, spacing: 1024};
     current = 0;
     next_allowed = 0;
     for (int c = 0; c < MAX_CYCLES; c++) begin
@@ -166,10 +166,7 @@ module tb_stage2;
     // Commits: a new one only once the previous marked beat has left
     for (int k = 0; k < count; k++) begin
       beat_mark[k] = 1'b0;
-      // The reset N2 of 15 is out of reach below 8 lanes, so such builds commit at once
-      if ((k == 0 && NMAX2 < 15) || (k >= next_allowed && cfg_count < MAX_CFGS && $urandom_range(
-              5
-          ) == 0)) begin
+      if (k >= next_allowed && cfg_count < MAX_CFGS && $urandom_range(5) == 0) begin
         beat_mark[k] = 1'b1;
         cfgs[cfg_count] = random_cfg();
         current = cfg_count;
