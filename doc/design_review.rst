@@ -119,7 +119,8 @@ formal document.
        from the first cycle. The first slope is not used, and bases and
        look-behind registers reset to zero.
      - ``top:reset`` (reset in mid-traffic, a beat and an APB access in the
-       first cycle after release).
+       first cycle after release), at ``LANES = 16`` and in the three
+       ``LANES = 4`` builds.
    * - R10
      - The stage-2 window step put a log shifter, a 22-bit subtract and the
        joint add in one cycle (about 2.25 ns).
