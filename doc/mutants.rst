@@ -238,3 +238,19 @@ m25      ``lth_slip_scan.sv:183``          killed
 m26      ``lth_slip_scan.sv:311``          killed
 m27      ``lth_slip_scan.sv:315``          killed
 ======== ================================= ========
+
+The stage-2 configuration banks later took their reset half width from the
+clamped N2 of the registers, which added one parameter line to the bank
+instance in ``lth_stage2.sv``. The three rows of that file kept their text
+and moved down by one line, and the stage-2 testbench now also binds the
+window-sum checker. We ran the three rows again
+(``MUTANTS_ONLY="m20 m21 m22"``, ``MUTANTS_JOBS=1``). m20 and m21 were
+killed, m22 survived as before under its waiver, and the m22 proof passed.
+
+======== ================================= ========
+Row      Line                              Result
+======== ================================= ========
+m20      ``lth_stage2.sv:296``             killed
+m21      ``lth_stage2.sv:358``             killed
+m22      ``lth_stage2.sv:650``             survived (waived)
+======== ================================= ========
