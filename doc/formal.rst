@@ -45,9 +45,9 @@ Proof             Property                                        Size          
                   8, and its h1 and ``JOINT`` at cycle 11. Each
                   copy changes only as a marked beat reaches
                   that cycle
-``copies_stage2`` ``lth_stage2_cfg`` gives every beat, at any     ``LANES = 8``,   unbounded, k-induction  smtbmc         101 s
-                  later read, the h2, ``JOINT``, ``MOD`` and      one lane group   depth 1                 bitwuzla
-                  slicer thresholds of the last marked beat at
+``copies_stage2`` ``lth_stage2_cfg`` gives every beat, at any     ``LANES = 4``    unbounded, k-induction  smtbmc         94 s,
+                  later read, the h2, ``JOINT``, ``MOD`` and      and 8, one lane  depth 3 and 1           bitwuzla       86 s
+                  slicer thresholds of the last marked beat at    group
                   or before it
 ``copies_link``   The active configuration of ``lth_regs``        ``LANES = 4``    unbounded               abc pdr        12 s
                   changes only in the cycle in which
@@ -140,19 +140,13 @@ induction step failed first, a bounded run of 20 cycles gave a trace.
 Limits
 ------
 
-The stage-2 copy proof fails at ``LANES = 4`` (task ``stage2_l4``, run by
-hand with ``make -C dv/formal/copies formal TASKS=stage2_l4``), so ``make
-formal`` runs it at ``LANES = 8``. At ``LANES = 4``, ``lth_regs`` resets ``N2``
-to 7, but ``lth_stage2_cfg`` resets both banks from the package value of 15.
-The base case fails one cycle after reset, where the bank of the current
-epoch holds h2 = 7 and the reset ``N2`` of 7 needs 3. With the lemmas left
-out, a bounded run of 6 cycles ends at the read itself: the first beat after
-reset, unmarked, reads h2 = 7 one cycle after its cycle 4. A value of 7 is
-beyond the ``LANES - 1`` that the window sum takes, and every beat before the
-first commit after reset is affected. The bank checker starts from the
-package value too, so it does not flag this. The top-level ``reset`` test,
-which is not in the list for the ``LANES = 4`` builds, stops on the window
-sum's range assertion when run on ``l4_nocross`` with seed 8.
+The stage-2 copy proof runs at ``LANES = 4`` and ``LANES = 8``. At 4 lanes
+it first failed in the base case, one cycle after reset: ``lth_stage2_cfg``
+reset both banks from the package value ``N2 = 15`` (h2 = 7), while the
+specification and ``lth_regs`` reset ``N2`` to ``min(15, NMAX2) = 7`` (h2 = 3).
+The banks now take the clamped value, and the top-level ``reset`` test runs in
+the three ``LANES = 4`` builds, where it stopped on the window sum's range
+assertion before the change.
 
 The proofs follow the stage-1 copies to the points where the terms and the
 window sums read them, and not into those datapaths. The cover statements in

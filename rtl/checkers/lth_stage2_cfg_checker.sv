@@ -1,5 +1,6 @@
 // Assertions of the stage-2 configuration banks
 module lth_stage2_cfg_checker #(
+    parameter int LANES  = 128,
     parameter int GROUPS = 8,
     parameter int TH_W   = 20,
     parameter int HALF_W = 5
@@ -24,6 +25,10 @@ module lth_stage2_cfg_checker #(
   import lth_pkg::*;
 
   localparam int PRODUCT_W = SPACING_W + 15;
+
+  // Reset N2 of the specification, min(15, NMAX2)
+  localparam int NMAX2 = (2 * LANES - 1 < 63) ? 2 * LANES - 1 : 63;
+  localparam int N2_RESET = (NMAX2 < 15) ? NMAX2 : 15;
 
   typedef struct packed {
     lth_mod_e mod;
@@ -63,7 +68,7 @@ module lth_stage2_cfg_checker #(
         committed[e] <= '{
             mod: CFG_RESET.mod,
             joint: CFG_RESET.joint,
-            n2: CFG_RESET.n2,
+            n2: N2_W'(N2_RESET),
             spacing: CFG_RESET.spacing
         };
       end
@@ -111,6 +116,7 @@ module lth_stage2_cfg_checker #(
 endmodule
 
 bind lth_stage2_cfg lth_stage2_cfg_checker #(
+    .LANES (LANES),
     .GROUPS(GROUPS),
     .TH_W  (TH_W),
     .HALF_W(HALF_W)

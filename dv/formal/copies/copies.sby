@@ -1,5 +1,4 @@
 # Unbounded proofs of the configuration copies of stage 1, stage 2 and the tracker
-# stage2_l4 fails on the reset N2 at LANES = 4, so the Makefile leaves it out
 [tasks]
 stage1
 stage2 banks

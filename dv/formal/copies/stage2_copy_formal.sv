@@ -82,6 +82,7 @@ module stage2_copy_formal
   logic joint;
 
   lth_stage2_cfg #(
+      .LANES (LANES),
       .GROUPS(GROUPS),
       .TH_W  (TH_W),
       .HALF_W(HALF_W)
