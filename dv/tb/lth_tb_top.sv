@@ -597,6 +597,9 @@ module lth_tb_top #(
           report_register_fail($sformatf("prdata[0x%03h]", paddr), accepted, -1, 0, prdata);
         apb_rdata[apb_active_id] = prdata;
         apb_err[apb_active_id] = pslverr;
+        if (verbose)
+          $display("[%0d] apb %0s 0x%03h %h err %0d", cycle, pwrite ? "write" : "read", paddr,
+                   pwrite ? pwdata : prdata, pslverr);
       end
 
       check_outputs();

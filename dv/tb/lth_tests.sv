@@ -60,10 +60,15 @@ class lth_tests;
     while (accepted < count) @(posedge clk);
   endtask
 
-  // Waits until every input beat went in and every beat that can leave has left
+  // Waits until every input beat went in and every beat that can leave has left.
+  // A beat driven on the last falling edge is not in expect_q until the monitor
+  // accepts it, which after a long gap leaves expect_q empty for a moment, so we
+  // look again after the wait.
   task automatic drain();
-    while (stim_q.size() > 0 || expect_q.size() > 0 || gap_left > 0) @(posedge clk);
-    wait_cycles(4);
+    do begin
+      while (stim_q.size() > 0 || expect_q.size() > 0 || gap_left > 0) @(posedge clk);
+      wait_cycles(4);
+    end while (stim_q.size() > 0 || expect_q.size() > 0 || gap_left > 0);
   endtask
 
   // Failure reports from the test layer
