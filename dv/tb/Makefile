@@ -60,7 +60,7 @@ SIM := $(BUILD_DIR)/Vlth_tb_top
 RTL_SOURCES := $(addprefix $(REPO_DIR)/,$(shell cat $(DUT_F) 2>/dev/null | grep -v '^\s*$$'))
 TB_SOURCES := $(MODEL_DIR)/lth_model_dpi_pkg.sv $(TB_DIR)/lth_tb_pkg.sv $(TB_DIR)/lth_tb_top.sv \
 	$(TB_DIR)/lth_tests.sv $(TB_DIR)/lth_perf_tests.sv
-TB_SOURCES += $(TB_DIR)/lth_tb_cover.sv $(TB_DIR)/lth_cover_tests.sv
+TB_SOURCES += $(TB_DIR)/lth_tb_cover.sv $(TB_DIR)/lth_cover_tests.sv $(TB_DIR)/lth_soak_test.sv
 MODEL_SOURCES := $(MODEL_DIR)/lth_model.cpp $(MODEL_DIR)/lth_model_dpi.cpp
 
 .PHONY: build run test test-wide clean

@@ -1082,6 +1082,7 @@ class lth_tests;
   endtask
 
   `include "lth_cover_tests.sv"
+  `include "lth_soak_test.sv"
 
   //--------------------------------------------------------------------------
   task automatic run_test();
@@ -1110,6 +1111,7 @@ class lth_tests;
       "cover_slips": test_cover_slips();
       "cover_tracker": test_cover_tracker();
       "cover_fields": test_cover_fields();
+      "soak": test_soak();
       default: fail_text({"unknown test ", test_name});
     endcase
   endtask
