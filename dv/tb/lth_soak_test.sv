@@ -11,7 +11,7 @@
   real soak_plant_linewidth;
   real soak_plant_offset;
 
-  // What the scenario contained
+  // Scenario counts
   int soak_beats;
   int soak_slips;
   int soak_corrupted;
@@ -24,11 +24,10 @@
   int soak_refused;
   int soak_counter_reads;
 
-  // Shadow copy that random_shadow_write may change
+  // Scratch copy of the shadows
   cfg_t soak_scratch;
 
-  // Model counters of each beat as it leaves the model, and again once the
-  // block has presented it, with the cycle
+  // Model counters per beat
   typedef struct {
     longint cycle;
     int counts[8];
@@ -68,9 +67,8 @@
   endfunction
 
   // Link configuration
-  // SPACING is drawn so that the outer ring lands between about 240 and 520
-  // input LSBs, which puts some noisy outer symbols into saturation. RSHIFT and
-  // the weight table then follow the Link settings rules of the specification.
+  // We draw SPACING so that the outer ring lands between about 240 and 520
+  // input LSBs, which saturates some of the noisy outer symbols.
   function automatic cfg_t soak_link(int modulation, output real snr_db, output bit noisy);
     cfg_t c;
     int weights[32];
@@ -99,7 +97,7 @@
       c.weight[i] = weights[i];
     end
 
-    // windows anywhere in their ranges, or the operating point now and then
+    // Windows
     if (rng.below(4) == 0) begin
       c.n1 = min_int(soak_operating_n1(modulation), NMAX1);
       c.n2 = min_int(c.n1, NMAX2);
@@ -134,8 +132,9 @@
     if (err) soak_refused++;
   endtask
 
-  // A counter or VAR read in traffic returns the model's value after the last
-  // beat that the block presented before the access cycle
+  // Counter reads in traffic
+  // The expected value is the model's after the last beat presented before
+  // the access cycle, because a read in the cycle of a change gets the old value.
   task automatic soak_read_counter();
     logic [31:0] value;
     logic [11:0] addr;
@@ -163,8 +162,8 @@
                     value);
   endtask
 
-  // Writes the shadows that differ from the block's own, with random pauses.
-  // Now and then the commit goes in halfway, so that it may take a mixed image.
+  // Shadow programming
+  // Now and then the commit goes in halfway, so that it takes a mixed image.
   task automatic soak_program(cfg_t c, bit commit, bit preload);
     logic [11:0] addrs[$];
     logic [31:0] datas[$];
@@ -229,7 +228,7 @@
     if (preload && HAS_TRACKER) soak_preload_commits++;
   endtask
 
-  // Register writes the block must refuse, checked by the monitor as well
+  // Refused writes
   task automatic soak_refused_write();
     logic [31:0] value;
     case (rng.range(0, 9))
@@ -253,8 +252,7 @@
     reg_read(ADDR_MODE, value);
   endtask
 
-  // Traffic pauses, the block drains, and its registers are held against the
-  // model before and after clears of the counters and status bits
+  // Quiet point
   task automatic soak_quiet_point();
     soak_hold = 1;
     while (!soak_holding) @(posedge clk);
@@ -274,7 +272,9 @@
     soak_hold = 0;
   endtask
 
-  // Reset while beats are in flight, with no APB transfer open
+  // Reset in mid-traffic
+  // We wait for the APB queue to empty first, because a transfer cut by the
+  // reset never completes and its caller would wait forever.
   task automatic soak_reset();
     while (apb_q.size() > 0 || apb_done_id != apb_next_id) @(posedge clk);
     @(posedge clk);
@@ -288,7 +288,7 @@
     programmed_valid = 1;
   endtask
 
-  // Plant change, taken at the next frame start of the traffic
+  // New link
   task automatic soak_new_link(bit commit);
     cfg_t c;
     real snr_db;
@@ -317,7 +317,7 @@
     soak_plant_pending = 1;
   endtask
 
-  // Beats with every symbol, or a random share of them, replaced
+  // Zero, saturated and random symbols
   function automatic void soak_corrupt(lth_beat beat);
     int kind;
     int share;
@@ -368,7 +368,7 @@
         soak_holding = 0;
       end
 
-      // frame boundary: the plant follows a new link, frames and pilots change
+      // Frame boundary
       if (tx.beat_in_frame == 0) begin
         if (soak_plant_pending) begin
           noise_on = soak_plant_noisy;
@@ -386,7 +386,7 @@
                               tx.frame_beats, tx.pilot_spacing);
       end
 
-      // quarter-turn slips, over 60 cycles without a beat
+      // Slips and long gaps
       if (rng.below(300) == 0) begin
         laser.inject_quarter_turn(turns[rng.range(0, 2)]);
         soak_slips++;
@@ -406,9 +406,8 @@
     end
   endtask
 
-  // Gap lengths, counters beat by beat, APB completion cycles, and a
-  // watchdog on traffic that stops moving. It runs on the falling edge, after
-  // the monitor has taken the rising one.
+  // Port and counter watch
+  // It runs on the falling edge, after the monitor has taken the rising one.
   task automatic soak_watch();
     int idle;
     int stuck;
@@ -518,7 +517,7 @@
     reset_at.sort();
     commits_before = commits_taken;
 
-    // opening link with the traffic already running
+    // Traffic starts with the reset configuration
     tx.frame_beats = rng.range(4, 24);
     tx.pilot_spacing = soak_pilot_spacing();
     soak_running = 1;
@@ -574,7 +573,7 @@
              " %0d refused writes, %0d counter reads, %0d quiet points", soak_refused,
              soak_counter_reads, soak_quiet_points);
 
-    // the scenario must have held what it promised
+    // Scenario checks
     if (commits_taken - commits_before < 3)
       fail("soak commits taken", accepted, -1, -1, 3, commits_taken - commits_before);
     if (soak_resets != resets_planned) fail("soak resets", accepted, -1, -1, resets_planned,
