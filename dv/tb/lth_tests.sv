@@ -60,10 +60,15 @@ class lth_tests;
     while (accepted < count) @(posedge clk);
   endtask
 
-  // Waits until every input beat went in and every beat that can leave has left
+  // Waits until every input beat went in and every beat that can leave has left.
+  // A beat driven on the last falling edge is not in expect_q until the monitor
+  // accepts it, which after a long gap leaves expect_q empty for a moment, so we
+  // look again after the wait.
   task automatic drain();
-    while (stim_q.size() > 0 || expect_q.size() > 0 || gap_left > 0) @(posedge clk);
-    wait_cycles(4);
+    do begin
+      while (stim_q.size() > 0 || expect_q.size() > 0 || gap_left > 0) @(posedge clk);
+      wait_cycles(4);
+    end while (stim_q.size() > 0 || expect_q.size() > 0 || gap_left > 0);
   endtask
 
   // Failure reports from the test layer
@@ -1077,6 +1082,7 @@ class lth_tests;
   endtask
 
   `include "lth_cover_tests.sv"
+  `include "lth_soak_test.sv"
 
   //--------------------------------------------------------------------------
   task automatic run_test();
@@ -1105,6 +1111,7 @@ class lth_tests;
       "cover_slips": test_cover_slips();
       "cover_tracker": test_cover_tracker();
       "cover_fields": test_cover_fields();
+      "soak": test_soak();
       default: fail_text({"unknown test ", test_name});
     endcase
   endtask
