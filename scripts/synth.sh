@@ -28,6 +28,14 @@ started=$(date +%s)
 peak_kb=0
 failed=0
 
+note_peak() {
+  local kb
+  kb=$(awk '/Maximum resident set size/ {print $NF}' "$1" 2>/dev/null || true)
+  if [ -n "$kb" ] && [ "$kb" -gt "$peak_kb" ]; then
+    peak_kb=$kb
+  fi
+}
+
 while read -r job top params; do
   case "$job" in '' | \#*) continue ;; esac
   if [ ${#selected[@]} -gt 0 ] && [[ " ${selected[*]} " != *" $job "* ]]; then
@@ -74,12 +82,12 @@ MK
     :
   elif ! /usr/bin/time -v -o "$work/synth.time" make -C "$work" -f "$FLOW_HOME/Makefile" \
       DESIGN_CONFIG="$work/config.mk" WORK_HOME="$work" "$netlist" </dev/null >"$work/synth.log" 2>&1; then
+    note_peak "$work/synth.time"
     printf "%-18s %-22s %-44s %-16s %9s %10s\n" "$job" "$top" "$params" all "FAILED" "-" >>"$summary"
     failed=1
     continue
   fi
-  job_kb=$(awk '/Maximum resident set size/ {print $NF}' "$work/synth.time")
-  [ -n "$job_kb" ] && [ "$job_kb" -gt "$peak_kb" ] && peak_kb=$job_kb
+  note_peak "$work/synth.time"
 
   libs=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$work/config.mk" WORK_HOME="$work" \
     print-LIB_FILES </dev/null 2>/dev/null | sed -n 's/^LIB_FILES = //p;s/^LIB_FILES: //p')
@@ -114,12 +122,12 @@ foreach unit \$unit_names {
 }
 TCL
   if ! /usr/bin/time -v -o "$work/sta.time" sta -no_init -exit "$work/sta.tcl" </dev/null >"$work/sta.log" 2>&1; then
+    note_peak "$work/sta.time"
     printf "%-18s %-22s %-44s %-16s %9s %10s\n" "$job" "$top" "$params" all "-" "FAILED" >>"$summary"
     failed=1
     continue
   fi
-  sta_kb=$(awk '/Maximum resident set size/ {print $NF}' "$work/sta.time")
-  [ -n "$sta_kb" ] && [ "$sta_kb" -gt "$peak_kb" ] && peak_kb=$sta_kb
+  note_peak "$work/sta.time"
 
   # Cell count of the whole job from Yosys, slack from OpenSTA
   cells=$(awk '/Number of cells/ {n = $NF} /^ *[0-9]+ +[0-9.Ee+-]+ +cells$/ {n = $1} END {print n}' "$stat" 2>/dev/null || true)
