@@ -166,7 +166,7 @@ Failing tests stay in the suite and are listed in
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/tests/known_failures.txt` |
 | Two branches of `lth_cordic_rotate.sv` count as uncovered | the `if` arms that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return` |
 | Full-size synthesis (`make synth`) | the whole block at 128 lanes is several million cells and does not fit one Yosys run in this machine's memory. `lth_cpr` at `LANES = 4`, the reduced builds and the 128-lane window sums were not synthesized to the end; the figures above cover the shared logic at full size and the slip corrector at `LANES = 4` |
-| Slip corrector NCO ramp and phase sum at cycle 46 | measured -209.1 ps in one synthesis and +186.3 ps in a second of the same RTL, at lane 3 of a 4-lane build; the ramp is wider at lane 127. Registering `base + lane * W` a cycle earlier is the planned fix |
+| Slip corrector NCO ramp and phase sum at cycle 46 | measured -209.1 ps in one synthesis and +186.3 ps in a second of the same RTL, at lane 3 of a 4-lane build; the ramp is wider at lane 127. `base + lane * W` is now registered a cycle earlier, from the cycle-44 NCO words, and the path has not been synthesized again |
 | Layout (`make pnr`) | no layout has finished. The paired-CORDIC lane (18,812 cells) and the window sum at 8 lanes (16,828 cells) reached detailed routing with positive setup and hold slack at both corners after global routing, and were stopped; the other units were not run |
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
 | Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`), and each of the 40 gate functions used is proved equal to the platform's Verilog model by Yosys first. Flop functions are taken from the liberty file without such a proof. The reset check in Icarus uses the unmodified models |
