@@ -148,7 +148,7 @@ module lth_freq_tracker_checker
       }
   ));
 
-  // The preload of the marked beat sets W for the next beat
+  // A preload on the marked beat sets W of that beat
   if (HAS_TRACKER) begin : g_preload
     assert property (@(posedge clk) disable iff (in_reset)
         marked_s1 && regs_all_cfg.preload_req |=>
