@@ -23,8 +23,12 @@ mkdir -p "$out"
 summary="$out/summary.txt"
 : >"$summary"
 
+# The reset check from X runs in the background, so a failure stops it too
 fail() {
   echo "gate: $*" | tee -a "$summary"
+  if [ -n "${reset_pid:-}" ]; then
+    kill "$reset_pid" 2>/dev/null || true
+  fi
   exit 1
 }
 
@@ -143,14 +147,15 @@ echo "tb build: $(seconds_since "$start") s" | tee -a "$summary"
 
 start=$(date +%s)
 test_log="$out/test_$test_name.log"
+test_status=0
 timeout 3600 "$out/tb/Vlth_tb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-  +TEST="$test_name" +SEED="$seed" >"$test_log" 2>&1 || true
+  +TEST="$test_name" +SEED="$seed" >"$test_log" 2>&1 || test_status=$?
 test_result=$(grep -m1 "^TEST $test_name seed $seed: PASS" "$test_log" || true)
-if [ -n "$test_result" ]; then
+if [ -n "$test_result" ] && [ "$test_status" -eq 0 ]; then
   echo "test: $test_result, $(seconds_since "$start") s" | tee -a "$summary"
 else
   grep -m3 "FAIL\|Error\|error" "$test_log" || tail -5 "$test_log"
-  echo "gate: test $test_name seed $seed FAILED after $(seconds_since "$start") s (log $test_log)" |
+  echo "gate: test $test_name seed $seed FAILED, exit $test_status, after $(seconds_since "$start") s (log $test_log)" |
     tee -a "$summary"
 fi
 

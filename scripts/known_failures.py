@@ -37,7 +37,8 @@ def entries():
 
 def listed(suite, line):
     """True if a line of the list names the suite and a text the line contains."""
-    return any(known_suite == suite and text in line for known_suite, text in entries())
+    return any(known_suite == suite and re.search(re.escape(text) + r"(?!\w)", line)
+               for known_suite, text in entries())
 
 
 def misses(suite="coverage"):
