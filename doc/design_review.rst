@@ -45,13 +45,15 @@ formal document.
        arg (14 magnitude bits in stage 1, 16 in stage 2), table-driven
        fourth-harmonic term, two CORDIC iterations a cycle only on narrow
        data. The table totals 54.
-     - ``make synth-lane`` (one lane of each CORDIC, the slicer and the
-       window sum at 480 MHz on ASAP7, slow corner) and ``make synth``. The
-       lane figures in the README were measured before the three CORDICs
-       shared their stage registers and were not measured again. Full-size
-       synthesis and layout have not finished, and the slip corrector's NCO
-       ramp path failed by 209 ps in one of two synthesis runs, so timing at
-       480 MHz is open and listed in the known issues.
+     - ``make synth`` job ``cpr_default_4`` (``lth_cpr`` at ``LANES = 4``
+       with its units kept, 480 MHz on ASAP7, slow corner) meets timing with
+       a worst slack of +303.3 ps, on the RTL before the slip corrector took
+       its NCO ramp a cycle early. The slip corrector alone (job ``slip_4``)
+       meets timing with +228.4 ps after that change. ``make pnr`` layouts of
+       the paired-CORDIC lane and of the window sum at 8 lanes have positive
+       setup and hold slack at both corners. The reduced builds, the full
+       size and the other layouts were not finished, so timing at 480 MHz is
+       listed in the known issues.
    * - R3
      - Stage 2 and the output used the live NCO phase instead of the beat's
        own. With W of 10 LSB a symbol, x1 was 22.5 degrees off and 16QAM
@@ -127,9 +129,11 @@ formal document.
      - medium
      - Window select and subtract in one cycle, joint sum and normalization
        in their own.
-     - ``make synth-lane`` (window sum), measured before the CORDICs shared
-       their stage registers and not measured again. The 128-lane window
-       sums of ``make synth`` did not finish (known issue).
+     - ``make pnr`` layout ``window_sum`` (8 lanes) with +682.9 ps of setup
+       slack at the slow corner after routing, and ``make synth-lane``
+       (window sum, 128 lanes, measured before the CORDICs shared their
+       stage registers). The 128-lane window sums of ``make synth`` were not
+       run (known issue).
    * - R11
      - Without gain compensation x2 carried the square of the CORDIC gain
        (about 2.71), so a 300-LSB symbol saturated.
