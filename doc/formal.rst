@@ -18,49 +18,50 @@ Proofs
 ================= =============================================== ================ ======================= ============== ======
 Proof             Property                                        Size             Method                  Engine         Time
 ================= =============================================== ================ ======================= ============== ======
-``unwrap``        ``lth_unwrap`` equals the serial unwrapper      ``LANES = 4``    unbounded               abc pdr        44 s
-``window_sum``    ``lth_window_sum`` equals a direct centred sum  ``LANES = 4``,   unbounded, k-induction  smtbmc         82 s
+``unwrap``        ``lth_unwrap`` equals the serial unwrapper      ``LANES = 4``    unbounded               abc pdr        46 s
+``window_sum``    ``lth_window_sum`` equals a direct centred sum  ``LANES = 4``,   unbounded, k-induction  smtbmc         65 s
                   of the stream, 4 cycles after the next beat,    3-bit terms,     depth 3                 bitwuzla
                   for any ``h`` per beat                          5-bit sums
 ``history_hold``  ``lth_beat_hold`` releases the previous beat    3 bits           unbounded               abc pdr        2 s
                   with the next one
-``history_line*`` ``lth_delay_mem`` delays valid and data by      3 bits, depth    unbounded               abc pdr        1 s each
+``history_line*`` ``lth_delay_mem`` delays valid and data by      3 bits, depth    unbounded               abc pdr        2 s each
                   exactly ``DEPTH`` cycles                        1, 2 and 5
-``history_``      ``lth_ingress`` hands every beat once, in       ``LANES = 4``,   unbounded, k-induction  smtbmc yices   20 s
+``history_``      ``lth_ingress`` hands every beat once, in       ``LANES = 4``,   unbounded, k-induction  smtbmc yices   26 s
 ``ingress``       order and with its mark, to stage 1 and the     delay line of    depth 4
                   tracker at cycle 1, to stage 2 at cycle 4 of    40 cycles
                   the next beat and to the slip corrector at
                   cycle 44 (NCO words) and 45 (flags) of the
                   beat after that
-``slip_vote``     ``lth_slip_scan`` equals the serial pilot vote  ``LANES = 4``    unbounded, k-induction  smtbmc         48 s
+``slip_vote``     ``lth_slip_scan`` equals the serial pilot vote  ``LANES = 4``    unbounded, k-induction  smtbmc         50 s
                   lane by lane, with ``VOTE`` and ``PILOT_SEQ``                    depth 6                 bitwuzla
                   taken from the marked beat on
-``commit``        ``lth_regs`` marks exactly the beat the commit  ``LANES = 4``    unbounded               abc pdr        35 s
+``commit``        ``lth_regs`` marks exactly the beat the commit  ``LANES = 4``    unbounded               abc pdr        36 s
                   rule names, ``VOTE``, ``MOD``, ``JOINT`` and
                   ``CTRL.PRELOAD`` reach the active copy at that
                   beat, the active copy changes at no other
                   cycle, and ``CTRL`` reads back the request
-``copies_stage1`` ``lth_stage1`` gives every beat the ``WEIGHT``  ``LANES = 4``    unbounded, k-induction  smtbmc         214 s
+``copies_stage1`` ``lth_stage1`` gives every beat the ``WEIGHT``  ``LANES = 4``    unbounded, k-induction  smtbmc         147 s
                   table and ``RSHIFT`` it entered under at cycle                   depth 12                bitwuzla
                   8, and its h1 and ``JOINT`` at cycle 11. Each
                   copy changes only as a marked beat reaches
                   that cycle
-``copies_stage2`` ``lth_stage2_cfg`` gives every beat, at any     ``LANES = 4``    unbounded, k-induction  smtbmc         94 s,
-                  later read, the h2, ``JOINT``, ``MOD`` and      and 8, one lane  depth 3 and 1           bitwuzla       86 s
+``copies_stage2`` ``lth_stage2_cfg`` gives every beat, at any     ``LANES = 4``    unbounded, k-induction  smtbmc         93 s,
+                  later read, the h2, ``JOINT``, ``MOD`` and      and 8, one lane  depth 3 and 1           bitwuzla       81 s
                   slicer thresholds of the last marked beat at    group
                   or before it
-``copies_link``   The active configuration of ``lth_regs``        ``LANES = 4``    unbounded               abc pdr        12 s
+``copies_link``   The active configuration of ``lth_regs``        ``LANES = 4``    unbounded               abc pdr        18 s
                   changes only in the cycle in which
                   ``lth_ingress`` hands a marked beat to the
                   tracker
-``copies_``       Two ``lth_freq_tracker`` copies whose           ``LANES = 4``    unbounded, k-induction  smtbmc         26 s
+``copies_``       Two ``lth_freq_tracker`` copies whose           ``LANES = 4``    unbounded, k-induction  smtbmc         30 s
 ``tracker``       configurations agree in cycle 1 of every beat,                   depth 1                 bitwuzla
                   except for the preload on a beat without the
                   mark, give the same outputs
 ================= =============================================== ================ ======================= ============== ======
 
-Times are wall times of one run of ``make formal`` on a shared machine, 9
-minutes 48 seconds in all.
+Times are wall times of one run of ``make formal`` in ``.ci/run`` on 8 cores,
+where every task runs at the same time as the others and as ``make
+coverage``.
 
 The ingress proof follows one beat that the solver picks. Because the pick is
 free, the proof covers every beat, while the state to track stays small. The

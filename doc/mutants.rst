@@ -166,8 +166,9 @@ while its proof does.
 Results
 -------
 
-The committed table was run once with every unit enabled (``make mutants``,
-4 parallel rows, 5 minutes 44 seconds of wall time on a shared machine).
+The committed table was run in full by ``make mutants`` inside ``.ci/run``
+on 8 cores, 2 parallel rows beside the test suites, in 703 s of wall time.
+Every row built and found its text at its line.
 
 ======== ==== ====== ========
 Unit     Rows Killed Survived
@@ -201,56 +202,10 @@ valid copies are separate cut points, and their equality is a fact about the
 reachable states that its partitions cannot see. Mapping one copy onto the
 other is refused, because the copy of polarization 0 is then matched twice.
 
-When the three CORDICs began to share their valid pipeline and stage
-registers (``lth_cordic_stages.sv``), the enable line of m09 moved into that
-module with its text unchanged. The row follows its line there and keeps its
-stage-1 test, and no row left the table. The fault now reaches the pipelines
-of all three CORDICs, although only the stage-1 testbench runs it. The four
-CORDIC rows were run again after the move (``MUTANTS_ONLY="m07 m08 m09 m15"``,
-2 parallel rows), and all four were killed.
-
-======== ================================= ========
-Row      Line                              Result
-======== ================================= ========
-m07      ``lth_cordic_vector.sv:51``       killed
-m08      ``lth_cordic_vector.sv:80``       killed
-m09      ``lth_cordic_stages.sv:35``       killed
-m15      ``lth_cordic_rotate.sv:116``      killed
-======== ================================= ========
-
-The tracker and the slip corrector changed after the full run (the 256-beat
-lock detector, the phase-error term of lane 0 over two cycles and the reset
-of ``out_frame_start``). Apart from the CORDICs above and the shared package,
-the other mutated files have not changed since. The rows of the two units kept their text and
-followed their lines, and we ran the eight of them again (``MUTANTS_ONLY="m04 m05 m06 m23 m24 m25 m26 m27"``,
-``MUTANTS_JOBS=1``, 600 s of wall time). All eight were killed, and the m22
-proof passed.
-
-======== ================================= ========
-Row      Line                              Result
-======== ================================= ========
-m04      ``lth_freq_tracker.sv:379``       killed
-m05      ``lth_freq_tracker.sv:413``       killed
-m06      ``lth_freq_tracker.sv:427``       killed
-m23      ``lth_slip.sv:212``               killed
-m24      ``lth_slip_scan.sv:117``          killed
-m25      ``lth_slip_scan.sv:183``          killed
-m26      ``lth_slip_scan.sv:311``          killed
-m27      ``lth_slip_scan.sv:315``          killed
-======== ================================= ========
-
-The stage-2 configuration banks later took their reset half width from the
-clamped N2 of the registers, which added one parameter line to the bank
-instance in ``lth_stage2.sv``. The three rows of that file kept their text
-and moved down by one line, and the stage-2 testbench now also binds the
-window-sum checker. We ran the three rows again
-(``MUTANTS_ONLY="m20 m21 m22"``, ``MUTANTS_JOBS=1``). m20 and m21 were
-killed, m22 survived as before under its waiver, and the m22 proof passed.
-
-======== ================================= ========
-Row      Line                              Result
-======== ================================= ========
-m20      ``lth_stage2.sv:296``             killed
-m21      ``lth_stage2.sv:358``             killed
-m22      ``lth_stage2.sv:650``             survived (waived)
-======== ================================= ========
+Rows follow their text when a change moves it. When the three CORDICs began
+to share their valid pipeline and stage registers (``lth_cordic_stages.sv``),
+the enable line of m09 moved into that module with its text unchanged, and
+the row kept its stage-1 test. The fault now reaches the pipelines of all
+three CORDICs, although only the stage-1 testbench runs it. The rows of the
+ingress, the tracker, stage 2 and the slip corrector moved with later changes
+in the same way, and no row has left the table.

@@ -28,8 +28,10 @@ symbols, hard decisions and per-symbol phases.
 ## Features
 
 - 2 x 128 lanes of 10-bit I/Q per clock (61.44 GBaud per polarization at
-  480 MHz), no backpressure, any gap pattern, fixed latency of 54 cycles in
-  every build and mode.
+  480 MHz), no backpressure, any gap pattern. With continuous input every
+  beat leaves 54 cycles after it entered, in every build and mode; the last
+  two beats before a gap wait for the gap to end, because both windows are
+  centered.
 - Stage 1: fourth-harmonic estimator weighted by a programmable 32-entry
   radius table, centered window of odd N1 up to 255, optional joint
   polarization estimate.
@@ -58,7 +60,7 @@ and the mutants in `doc/mutants.rst`.
 
 The test command is `make ci`. It runs `make lint` and `make elab` in
 parallel, then `make test` and `make mutants` side by side, then
-`make coverage` and `make formal`. Every part runs even when an earlier one
+`make coverage` and `make formal` side by side. Every part runs even when an earlier one
 fails, and the command fails if any part did. CI runs it through `.ci/run`,
 which installs what the checks use. Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys with abc and an SMT solver, and a C++17 compiler must
@@ -70,12 +72,12 @@ be on the path.
 | `make elab` | Yosys elaboration of the four builds at `LANES = 16`, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | Model self-test, unit testbenches, and the top-level and performance tests at `LANES = 16`, `4` and `128` in all four builds; the top-level and performance tests of a build share one binary, and the `LANES = 128` builds verilate each per-lane block once (`dv/tb/hier.vlt`) |
 | `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover groups, merged over the unit and top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, exclusions in `dv/coverage/exclusions.txt`) |
-| `make formal` | The SymbiYosys proofs of `doc/formal.rst` |
+| `make formal` | The SymbiYosys proofs of `doc/formal.rst`, every proof and task side by side |
 | `make mutants` | The 30 planted faults of `dv/mutants/mutants.tsv` against their tests, and the proof behind the one waived row |
-| `make synth` | Synthesis on ASAP7 and timing at the slow corner, 480 MHz, of the jobs in `syn/synth_jobs.txt` (not in CI; the top-level jobs have not finished, see known issues) |
+| `make synth` | Synthesis on ASAP7 and timing at the slow corner, 480 MHz, of the jobs in `syn/synth_jobs.txt` (not in CI; of the four top-level jobs only the default build has finished, see known issues) |
 | `make synth-lane` | One-lane synthesis and timing of the datapath blocks (not in CI) |
-| `make pnr` | Layout of the units with the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, checked by `scripts/pnr_check.py` (not in CI; no layout has finished yet, see known issues) |
-| `make gate` | Flattened ASAP7 netlist of the default build at `LANES = 4`, the top-level test `mods` on it in Verilator, and a reset check from X in Icarus with the platform's cell models (not in CI; about 40 minutes of synthesis, then 25 minutes with both checks side by side) |
+| `make pnr` | Layout of the units with the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, checked by `scripts/pnr_check.py` (not in CI; see the layout table and the known issues) |
+| `make gate` | Flattened ASAP7 netlist of the default build at `LANES = 4`, the top-level test `mods` on it in Verilator, and a reset check from X in Icarus with the platform's cell models (not in CI; about an hour, most of it synthesis) |
 
 ## Measured results
 
@@ -86,17 +88,19 @@ named in the row on this revision.
 
 | Check | Result |
 | --- | --- |
-| Top-level tests, default build at `LANES = 16`, reduced builds at `LANES = 4` (`make test`) | 31 of 31 pass |
+| Top-level tests, default build at `LANES = 16` (`make test`) | 24 of 24 pass, among them two seeds of the random `soak` test |
+| Top-level tests of the three reduced builds at `LANES = 4` (`make test`) | 33 of 33 pass (`regs`, `mods`, `commit`, `reset`, `gaps`, `windows`, `extremes`, `wrap`, `stats` and two `soak` seeds in each) |
 | Top-level tests at `LANES = 128`, default build (`regs`, `windows`, `trk_lock50`, `commit`) and `regs`, `mods` on each reduced build (`make test`) | 10 of 10 pass |
 | Unit testbenches and model self-test (`make test`) | 152 of 152 pass (model 21, registers 70, tracker 30, unwrapper 9, slip 8, stage 2 6, window sum 6, stage 1 2) |
-| Latency with continuous input, at the ports | 54 cycles (`LATENCY`) |
-| Proofs (`make formal`) | 9 of 9 pass, all unbounded; times and methods in `doc/formal.rst` |
-| Line coverage of `rtl/` (`make coverage`) | 552 of 552 (100%) |
-| Branch coverage of `rtl/` (`make coverage`) | 418 of 422 (99.1%) |
+| Performance tests (`make test`, table below) | 17 of 17 pass in the default build; the 4 of the build without the ML stage are known failures |
+| Latency, checked on every beat of every top-level test (`make test`) | 54 cycles (`LATENCY`) with continuous input |
+| Proofs (`make formal`) | 14 of 14 tasks pass, all unbounded; times and methods in `doc/formal.rst` |
+| Line coverage of `rtl/` (`make coverage`) | 555 of 555 (100%) |
+| Branch coverage of `rtl/` (`make coverage`) | 424 of 428 (99.1%) |
 | Test plan cover bins (`make coverage`) | 61 of 62; `CNT_SAT` is a known miss |
 | Mutants (`make mutants`) | 29 of 30 killed; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/mutants.rst`) |
-| `.ci/run` on a clean clone, 8 cores | 58 minutes (see known issues) |
-| Gate-level checks on the 439,723-cell netlist of `LANES = 4` (`make gate`, on the RTL before the slip corrector's early NCO ramp and the tracker's shared lock sum) | `mods` seed 2 passes with 382 beats compared, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | passed in 54 minutes (3,243 s), with layouts running beside it at low priority (see known issues) |
+| Gate-level checks (`make gate`) on the 439,356-cell netlist of the default build at `LANES = 4` | `mods` seed 2 passes with 382 beats compared against the model, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X; synthesis 52 minutes, the whole run 66 minutes and 4.7 GB |
 
 Verilator instruments blocks of statements and the arms of `if` and `?:`, but
 not continuous assignments, so the coverage counts only the lines inside
@@ -123,6 +127,16 @@ Targets of the requirements, default build at `LANES = 128`, measured by the
 | Noiseless constant phase within 1 LSB of the sample phase | `const_phase_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 1 LSB; against the applied angle worst 4, 3, 3, 1 LSB | pass |
 | same, build without the ML stage | `const_phase_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 538, 7, 10, 12 LSB | miss |
 
+A campaign of the `soak` test outside CI ran seeds 1 to 75 on each of the
+four `l16` and `l4` builds (300 runs, 3.18 million beats, 16,814 commits,
+320 resets in mid-traffic and 10,625 slips, `scripts/soak_campaign.sh`). Every
+beat and register read matched the model. In the two `LANES = 4` builds with
+the ML stage every run failed on the window sum's range assertion (the runs
+went on past it and every beat still matched), because the stage-2 banks
+reset to an N2 above the limit of 4 lanes. The banks now reset to the clamped
+N2, and the `reset` and `soak` tests of those builds
+pass in `make test`; the campaign was not repeated after that change.
+
 Zero-linewidth tests use N1 = 255 and N2 = 63 for 32, 64 and 128QAM, the
 longest windows, and N1 = 17 for 16QAM, as the Link settings of the
 specification give them.
@@ -142,18 +156,44 @@ CORDICs shared their stage registers, and not run again since):
 | Normalization | 1,065 | 1,017.5 |
 | Stage-2 window sum, one component, 128 lanes | 314,977 | 267.6 |
 
+Synthesis and timing of the top at reduced `LANES` with its seven units kept
+as modules, same corner and clock, without placement (`make synth`, job
+`cpr_default_4`, on the RTL before the slip corrector's early NCO ramp, the
+tracker's shared lock sum and the stage-2 bank reset). Total negative slack is
+0, and the worst path of the design is inside a paired-CORDIC stage of stage 2:
+
+| Unit in `lth_cpr`, default build, `LANES = 4` | Cells | Worst slack (ps) |
+| --- | --- | --- |
+| whole design | 524,500 | 303.3 |
+| `u_regs` | 7,717 | 934.4 |
+| `u_ingress` | 14,456 | 1,382.0 |
+| `u_freq_tracker` | 7,859 | 926.2 |
+| `u_stage1` | 135,841 | 539.7 |
+| `u_unwrap` | 1,578 | 1,517.3 |
+| `u_stage2` | 306,772 | 303.3 |
+| `u_slip` | 50,277 | 370.0 |
+
 Synthesis and timing of the shared logic at full size and of the slip
-corrector, same corner and clock, without placement (`make synth`, jobs of
-`syn/synth_jobs.txt` run one by one; the top-level jobs did not finish):
+corrector, same corner and clock (`make synth`, jobs of `syn/synth_jobs.txt`
+run one at a time; the first four rows were measured on earlier revisions
+whose units are unchanged since):
 
 | Block | Configuration | Cells | Worst slack (ps) |
 | --- | --- | --- | --- |
 | `lth_unwrap` | `LANES = 128` | 22,111 | 973.4 |
-| `lth_freq_tracker` | `LANES = 128` | 7,638 | 645.3 |
 | `lth_regs` | `LANES = 128` | 7,744 | 696.8 |
 | `lth_slip_scan` | `LANES = 128` | 33,593 | 162.7 |
 | `lth_stage1_term` | one lane | 8,585 | 631.1 |
-| `lth_slip` | `LANES = 4` | 50,590 | 186.3 |
+| `lth_freq_tracker` | `LANES = 128`, lock sum formed once | 7,927 | 629.5 |
+| `lth_slip` | `LANES = 4`, NCO ramp registered from the cycle-44 NCO | 49,029 | 228.4 |
+
+Layouts on ASAP7 at 480 MHz (2,083 ps), corners WC and BC, every net routed
+and no router DRC violation, as read by `scripts/pnr_check.py` from the flow's
+reports (`make pnr`). A per-lane chain is laid out as one lane between
+registers, the window sum at 8 lanes (at 16 it already takes 35,000 cells) and
+the shared units at `LANES = 4`, to keep each layout within the machine:
+
+@@LAYOUTS@@
 
 ## Known issues
 
@@ -165,13 +205,18 @@ Failing tests stay in the suite and are listed in
 | The build without the ML stage misses the 1-LSB invariant | `const_phase_noml_*` at `LANES = 128`: worst 538, 7, 10 and 12 LSB against the sample phase for 16, 32, 64 and 128QAM (rms against the applied angle 99.6, 2.8, 2.2 and 4.5 LSB). 16QAM loads the fourth-harmonic table, whose middle ring biases stage 1 alone; with the mean-to-variance table the C++ model gave 8 LSB, but that table raised the stage-1 cycle-slip rate of the default build at N1 = 17. The other formats keep only the diagonal rings, so stage 1 sees the rounding of those few points, and its 10-bit term angle steps in 4 output LSBs |
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/tests/known_failures.txt` |
 | Two branches of `lth_cordic_rotate.sv` count as uncovered | the `if` arms that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return` |
-| Full-size synthesis (`make synth`) | the whole block at 128 lanes is several million cells and does not fit one Yosys run in this machine's memory. `lth_cpr` at `LANES = 4`, the reduced builds and the 128-lane window sums were not synthesized to the end; the figures above cover the shared logic at full size and the slip corrector at `LANES = 4` |
-| Slip corrector NCO ramp and phase sum at cycle 46 | measured -209.1 ps in one synthesis and +186.3 ps in a second of the same RTL, at lane 3 of a 4-lane build; the ramp is wider at lane 127. `base + lane * W` is now registered a cycle earlier, from the cycle-44 NCO words, and the path has not been synthesized again |
+| Full-size synthesis and the reduced builds (`make synth`) | the whole block at 128 lanes is several million cells and does not fit one Yosys run in this machine's memory, so the top is synthesized at `LANES = 4`. Only `cpr_default_4` finished (+303.3 ps). Each top job holds about 3.5 GB in Yosys and took 1 hour 47 minutes on the loaded machine; two at once passed 8 GB, so `cpr_no_cross_4` was stopped during ABC, `cpr_no_ml_4` was stopped to free memory for CI, and `cpr_no_tracker_4` and the 128-lane window sums were not run |
+| Synthesis slack varies between runs of the same RTL | the slip corrector's stage-46 phase sum measured -209.1 ps and +186.3 ps in two runs of the old RTL. With `base + lane * W` registered from the cycle-44 NCO words it measured +390.1 ps in one run of `slip_4`, and +448.7 ps inside `cpr_default_4` on the old RTL, so one run per change is thin evidence |
 | Layout (`make pnr`) | no layout has finished. The paired-CORDIC lane (18,812 cells) and the window sum at 8 lanes (16,828 cells) reached detailed routing with positive setup and hold slack at both corners after global routing, and were stopped; the other units were not run |
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
 | Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`), and each of the 40 gate functions used is proved equal to the platform's Verilog model by Yosys first. Flop functions are taken from the liberty file without such a proof. The reset check in Icarus uses the unmodified models |
 | Lock indication at narrow `LANES` | the reset `LOCK_THR` is derived for `LANES = 128`; a given offset gives a block average in proportion to `LANES`, so at `LANES = 16` the threshold stands for about 55 MHz and `LOCK` can rise before a slow loop has pulled in |
-| CI takes longer than its half-hour aim | the last run of `.ci/run` on a clean clone with an empty HOME took 58 minutes on 8 cores. The four `LANES = 128` testbench builds take 17 to 27 minutes each and set the pace; coverage took 5.5 minutes and the proofs about 2. That run failed only because the m22 proof did not list the shared CORDIC stage module, which was then added and the proof passed on its own; the full run was not repeated |
+| CI takes longer than its half-hour aim | `.ci/run` on a clean clone with an empty HOME took 54 minutes on 8 cores, with layouts running beside it at low priority; the landing before took 62 minutes. The four `LANES = 128` testbench builds take 17 to 27 minutes each and set the pace. Coverage and the proofs now run side by side (7 minutes together) |
 | Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the tests start 0.1% beyond the specified range |
-| Commit proof covers the registers only | the proof shows the mark and the active copy of `lth_regs` change at the commit beat, and that the history hands the mark to every unit with its beat; how stage 1, stage 2 and the tracker load their own copies at the mark is checked in simulation only |
 | The m22 waiver is proved by SymbiYosys, not eqy | eqy did not finish within five minutes, and matches state by name, so the equality of the two valid copies that makes m22 equivalent cannot be seen by its partitions |
+| Tracker pull-in at `LANES = 4` is not tested | with the gains of `trk_pullin_pos` the loop moves 4 times less per beat than at `LANES = 16`, and a probe at `LANES = 4` ended 1,600 beats with W at 29,130 against 27,340, so the test is run at `LANES = 16` only |
+| Reset N2 limit written twice | `lth_regs` and `lth_stage2_cfg` each compute `min(15, NMAX2)`; a change to one alone would bring back the reset fault that the `reset` test at `LANES = 4` now catches |
+| One serial slip vote for the proof and the checker | `slip_vote_formal.sv` and `lth_slip_scan_checker.sv` now share `lth_slip_vote_serial.sv`, so a fault in that reference would no longer show as a disagreement between two copies |
+| Known-failure list | a listed failure that starts to pass is not reported, so a stale line can stay in `dv/tests/known_failures.txt` |
+| Proof tasks have no time limit | `make formal` starts every task at once and waits for each; a solver that never ends would hold CI until its own time-out |
+| The tracker copy proof has no simulation form | `copies_tracker` compares two trackers side by side; in simulation only the marked preload is asserted |
