@@ -7,6 +7,8 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 BUILD_DIR ?= $(ROOT)/build/formal_$(PROOF)
 SBY_FILE ?= $(PROOF).sby
 TASKS ?=
+# A task still running after this many seconds is stopped and fails
+PROOF_TIMEOUT ?= 1800
 
 .PHONY: formal clean
 
@@ -19,7 +21,7 @@ formal:
 	    work=$(BUILD_DIR)/$$task; \
 	    rm -f $(BUILD_DIR)/$$task.verdict; \
 	    start=$$(date +%s); \
-	    sby -f -d $$work $(SBY_FILE) $(if $(TASKS),$$task) >$(BUILD_DIR)/$$task.out 2>&1; \
+	    timeout $(PROOF_TIMEOUT) sby -f -d $$work $(SBY_FILE) $(if $(TASKS),$$task) >$(BUILD_DIR)/$$task.out 2>&1; \
 	    status=$$(cut -d' ' -f1 $$work/status 2>/dev/null); \
 	    seconds=$$(( $$(date +%s) - start )); \
 	    if [ "$$status" = PASS ]; then \

@@ -218,5 +218,4 @@ Failing tests stay in the suite and are listed in
 | Reset N2 limit written twice | `lth_regs` and `lth_stage2_cfg` each compute `min(15, NMAX2)`; a change to one alone would bring back the reset fault that the `reset` test at `LANES = 4` now catches |
 | One serial slip vote for the proof and the checker | `slip_vote_formal.sv` and `lth_slip_scan_checker.sv` now share `lth_slip_vote_serial.sv`, so a fault in that reference would no longer show as a disagreement between two copies |
 | Known-failure list | a listed failure that starts to pass is not reported, so a stale line can stay in `dv/tests/known_failures.txt` |
-| Proof tasks have no time limit | `make formal` starts every task at once and waits for each; a solver that never ends would hold CI until its own time-out |
 | The tracker copy proof has no simulation form | `copies_tracker` compares two trackers side by side; in simulation only the marked preload is asserted |
