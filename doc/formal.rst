@@ -4,7 +4,8 @@ Formal proofs
 ``make formal`` runs the SymbiYosys proofs below at small sizes. Each proof
 has its own folder under ``dv/formal`` with a harness, an sby file and a
 Makefile, and a task counts as passed only when sby reports PASS. A failed,
-undecided or timed-out task fails the target. Every property is also written
+undecided or timed-out task fails the target, and a task still running after
+``PROOF_TIMEOUT`` seconds (1800 by default) is stopped and fails. Every property is also written
 as a concurrent assertion in the bound checker of its unit, so the same rule
 is checked in every Verilator simulation at the shipped sizes.
 
