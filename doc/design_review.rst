@@ -49,11 +49,11 @@ formal document.
        with its units kept, 480 MHz on ASAP7, slow corner) meets timing with
        a worst slack of +303.3 ps, on the RTL before the slip corrector took
        its NCO ramp a cycle early. The slip corrector alone (job ``slip_4``)
-       meets timing with +228.4 ps after that change. ``make pnr`` layouts of
-       the paired-CORDIC lane and of the window sum at 8 lanes have positive
-       setup and hold slack at both corners. The reduced builds, the full
-       size and the other layouts were not finished, so timing at 480 MHz is
-       listed in the known issues.
+       meets timing with +228.4 ps after that change. Eight ``make pnr``
+       layouts, among them the paired-CORDIC lane and the window sum at 8
+       lanes, have positive setup and hold slack at both corners. The
+       reduced builds, the full size and the other layouts were not
+       finished, so timing at 480 MHz is listed in the known issues.
    * - R3
      - Stage 2 and the output used the live NCO phase instead of the beat's
        own. With W of 10 LSB a symbol, x1 was 22.5 degrees off and 16QAM
