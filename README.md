@@ -84,7 +84,11 @@ be on the path.
 Every top-level test compares every output beat bit for bit with the C++
 reference model in `dv/model` and checks the latency rule on every beat.
 Unless a row says otherwise, the figures below were measured by the target
-named in the row on this revision.
+named in the row in one run of `.ci/run` on this revision's RTL and tests.
+The commits after that run change documents, the gate script, a checker
+comment, the proof time limit and the known-failure matching, whose verdicts
+on that run's logs are unchanged; `make coverage` was run again on the final
+tree with the same result.
 
 | Check | Result |
 | --- | --- |
