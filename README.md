@@ -203,14 +203,17 @@ units laid out are unchanged since the revision each layout started from:
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `paired` | `lth_lane_paired`, one lane, paired CORDIC of stage 2 | 17,984 | 2,127.8 | 265.1 | 51.6 | 1239.0 | 50.8 | 147 |
 | `window_sum` | `lth_lane_window_sum`, window sum, 8 lanes | 16,828 | 2,143.9 | 682.9 | 51.1 | 1409.0 | 36.3 | 145 |
+| `nco_rotate` | `lth_lane_nco_rotate`, one lane, NCO rotation of both polarizations | 21,115 | 2,696.3 | 990.3 | 51.0 | 1497.8 | 42.6 | 81 |
 | `x1_rotate` | `lth_lane_x1_rotate`, one lane, rotation by theta1 | 10,560 | 1,204.5 | 295.7 | 46.8 | 1256.6 | 38.3 | 58 |
 | `arg` | `lth_lane_arg`, one lane, stage-1 arg CORDIC | 6,892 | 806.4 | 340.4 | 44.2 | 1276.6 | 44.9 | 49 |
 | `polar` | `lth_lane_polar`, one lane, stage-1 polar CORDIC | 6,073 | 721.8 | 606.4 | 34.9 | 1412.2 | 46.3 | 32 |
 | `norm` | `lth_lane_norm`, one lane, normalization | 1,224 | 142.0 | 918.4 | 29.9 | 1553.6 | 58.4 | 30 |
 | `slicer` | `lth_lane_slicer`, one lane, slicer with cross corners | 2,133 | 250.9 | 1041.0 | 33.7 | 1547.5 | 52.9 | 17 |
 | `unwrap` | `lth_unwrap`, `LANES = 4` | 2,034 | 272.1 | 1216.7 | 30.8 | 1449.4 | 44.4 | 20 |
+| `freq_tracker` | `lth_freq_tracker`, `LANES = 4` | 8,455 | 1,106.3 | 376.3 | 39.8 | 1074.9 | 33.9 | 59 |
+| `regs` | `lth_regs`, `LANES = 4` | 9,788 | 1,188.0 | 462.2 | 46.0 | 849.0 | 36.8 | 56 |
 
-The layouts of the NCO rotation lane (`nco_rotate`), the ingress (`ingress`), the frequency tracker (`freq_tracker`) and the registers (`regs`) were in detailed routing when this revision was committed and have no figures here. The slip corrector (`slip`, 49,029 cells at `LANES = 4` in synthesis) was started and stopped during placement to leave memory for CI, so it has no layout yet.
+The layout of the ingress (`ingress`) was in detailed routing when this revision was committed and have no figures here. The slip corrector (`slip`, 49,029 cells at `LANES = 4` in synthesis) was started and stopped during placement to leave memory for CI, so it has no layout yet.
 
 ## Known issues
 
@@ -224,7 +227,7 @@ Failing tests stay in the suite and are listed in
 | Two branches of `lth_cordic_rotate.sv` count as uncovered | the `if` arms that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return` |
 | Full-size synthesis and the reduced builds (`make synth`) | the whole block at 128 lanes is several million cells and does not fit one Yosys run in this machine's memory, so the top is synthesized at `LANES = 4`. Only `cpr_default_4` finished (+303.3 ps). Each top job holds about 3.5 GB in Yosys and took 1 hour 47 minutes on the loaded machine; two at once passed 8 GB, so `cpr_no_cross_4` was stopped during ABC, `cpr_no_ml_4` was stopped to free memory for CI, and `cpr_no_tracker_4` and the 128-lane window sums were not run |
 | Synthesis slack varies between runs of the same RTL | the slip corrector's stage-46 phase sum measured -209.1 ps and +186.3 ps in two runs of the old RTL. With `base + lane * W` registered from the cycle-44 NCO words it measured +390.1 ps in one run of `slip_4`, and +448.7 ps inside `cpr_default_4` on the old RTL, so one run per change is thin evidence |
-| Layout (`make pnr`) | 8 of 13 layouts pass at both corners, every net routed and no DRC violation. Not finished: `nco_rotate`, `ingress`, `freq_tracker`, `regs` (in detailed routing at the commit), and `slip` (stopped during placement for memory). An earlier detailed route of `nco_rotate` was killed by the kernel for memory (5.4 GB) while CI, the gate run and two other routes were running, so release 1.0 is not named yet |
+| Layout (`make pnr`) | 11 of 13 layouts pass at both corners, every net routed and no DRC violation. Not finished: `ingress` (in detailed routing at the commit), and `slip` (stopped during placement for memory). An earlier detailed route of `nco_rotate` was killed by the kernel for memory (5.4 GB) while CI, the gate run and two other routes were running, and passed when run again. Because not every layout has finished, release 1.0 is not named yet |
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
 | Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`), and each of the 40 gate functions used is proved equal to the platform's Verilog model by Yosys first. Flop functions are taken from the liberty file without such a proof. The reset check in Icarus uses the unmodified models |
 | Lock indication at narrow `LANES` | the reset `LOCK_THR` is derived for `LANES = 128`; a given offset gives a block average in proportion to `LANES`, so at `LANES = 16` the threshold stands for about 55 MHz and `LOCK` can rise before a slow loop has pulled in |
