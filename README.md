@@ -213,7 +213,7 @@ units laid out are unchanged since the revision each layout started from:
 | `freq_tracker` | `lth_freq_tracker`, `LANES = 4` | 8,455 | 1,106.3 | 376.3 | 39.8 | 1074.9 | 33.9 | 59 |
 | `regs` | `lth_regs`, `LANES = 4` | 9,788 | 1,188.0 | 462.2 | 46.0 | 849.0 | 36.8 | 56 |
 
-The layout of the ingress (`ingress`) was in detailed routing when this revision was committed and have no figures here. The slip corrector (`slip`, 49,029 cells at `LANES = 4` in synthesis) was started and stopped during placement to leave memory for CI, so it has no layout yet.
+The layout of the ingress (`ingress`) was in detailed routing when this revision was committed and has no figures here. The slip corrector (`slip`, 49,029 cells at `LANES = 4` in synthesis) was started and stopped during placement to leave memory for CI, so it has no layout yet.
 
 ## Known issues
 
