@@ -168,6 +168,16 @@ package lth_pkg;
     pilot_seq: '0
   };
 
+  // Window limits of a build, and the reset windows clamped to them
+  function automatic int window_limit(int lanes, int window_max);
+    return (2 * lanes - 1 < window_max) ? 2 * lanes - 1 : window_max;
+  endfunction
+
+  function automatic int window_reset(int lanes, int window_max, int window_default);
+    return (window_limit(lanes, window_max) < window_default) ? window_limit(lanes, window_max) :
+        window_default;
+  endfunction
+
   // Per-beat statistics of one polarization, from the slip corrector
   localparam int VAR_TERM_W = 27;
   typedef struct packed {

@@ -65,10 +65,10 @@ module lth_regs #(
   localparam logic [DATA_W-1:0] TIMING_VALUE = {16'd0, 8'(TRK_DELAY), 8'(LATENCY)};
 
   // Field limits
-  localparam int N1_LIMIT = (2 * LANES - 1 < N1_MAX) ? 2 * LANES - 1 : N1_MAX;
-  localparam int N2_LIMIT = (2 * LANES - 1 < N2_MAX) ? 2 * LANES - 1 : N2_MAX;
-  localparam int N1_RESET = (N1_LIMIT < 17) ? N1_LIMIT : 17;
-  localparam int N2_RESET = (N2_LIMIT < 15) ? N2_LIMIT : 15;
+  localparam int N1_LIMIT = window_limit(LANES, N1_MAX);
+  localparam int N2_LIMIT = window_limit(LANES, N2_MAX);
+  localparam int N1_RESET = window_reset(LANES, N1_MAX, int'(CFG_RESET.n1));
+  localparam int N2_RESET = window_reset(LANES, N2_MAX, int'(CFG_RESET.n2));
   localparam int KI_LOW = LANES_LOG2 + 3;
   localparam int KP_LOW = (LANES_LOG2 - 2 > 1) ? LANES_LOG2 - 2 : 1;
   localparam int SHIFT_HIGH = 24;

@@ -54,11 +54,9 @@ module lth_stage2_cfg #(
       }
   };
 
-  // CFG_RESET holds N2 = 15, which is longer than two beats at LANES 4. We clamp
-  // it to the legal maximum here, as the registers do, so the reset banks agree
-  // with the reset value of WINDOW.
-  localparam int N2_LIMIT = (2 * LANES - 1 < N2_MAX) ? 2 * LANES - 1 : N2_MAX;
-  localparam int N2_RESET = (N2_LIMIT < int'(CFG_RESET.n2)) ? N2_LIMIT : int'(CFG_RESET.n2);
+  // CFG_RESET holds N2 = 15, which is longer than two beats at LANES 4, so the
+  // reset banks take the clamped reset value of WINDOW, as the registers do.
+  localparam int N2_RESET = window_reset(LANES, N2_MAX, int'(CFG_RESET.n2));
   localparam beat_cfg_t BEAT_CFG_RESET = '{joint: CFG_RESET.joint, half: HALF_W'(N2_RESET >> 1)};
 
   // Bank index and per-beat fields

@@ -235,7 +235,6 @@ Failing tests stay in the suite and are listed in
 | Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the tests start 0.1% beyond the specified range |
 | The m22 waiver is proved by SymbiYosys, not eqy | eqy did not finish within five minutes, and matches state by name, so the equality of the two valid copies that makes m22 equivalent cannot be seen by its partitions |
 | Tracker pull-in at `LANES = 4` is not tested | with the gains of `trk_pullin_pos` the loop moves 4 times less per beat than at `LANES = 16`, and a probe at `LANES = 4` ended 1,600 beats with W at 29,130 against 27,340, so the test is run at `LANES = 16` only |
-| Reset N2 limit written twice | `lth_regs` and `lth_stage2_cfg` each compute `min(15, NMAX2)`; a change to one alone would bring back the reset fault that the `reset` test at `LANES = 4` now catches |
 | One serial slip vote for the proof and the checker | `slip_vote_formal.sv` and `lth_slip_scan_checker.sv` now share `lth_slip_vote_serial.sv`, so a fault in that reference would no longer show as a disagreement between two copies |
 | Known-failure list | a listed failure that starts to pass is not reported, so a stale line can stay in `dv/tests/known_failures.txt` |
 | The tracker copy proof has no simulation form | `copies_tracker` compares two trackers side by side; in simulation only the marked preload is asserted |
