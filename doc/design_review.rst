@@ -117,8 +117,8 @@ formal document.
        beat, the first slope compared against a reset value and fed a false
        53 MHz error, and look-behind registers held stale data.
      - medium
-     - The integrator releases reset synchronously and the block accepts
-       from the first cycle. The first slope is not used, and bases and
+     - Reset is released synchronously outside the block, and the block
+       accepts from the first cycle. The first slope is not used, and bases and
        look-behind registers reset to zero.
      - ``top:reset`` (reset in mid-traffic, a beat and an APB access in the
        first cycle after release), at ``LANES = 16`` and in the three

@@ -91,7 +91,7 @@ Reset
 -----
 
 ``rst_n`` is asserted asynchronously and must be released synchronously to
-``clk`` by the integrator's reset synchronizer. While it is low the block
+``clk`` by a reset synchronizer outside the block. While it is low the block
 ignores ``in_valid`` and APB transfers (``pready`` is 1, ``prdata`` is 0,
 ``pslverr`` is 0), and ``out_valid``, ``out_frame_start`` and ``irq`` are 0.
 In the first cycle after release the block accepts an input beat and an APB
