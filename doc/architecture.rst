@@ -219,8 +219,10 @@ For a residual frequency ``f`` (A24 per symbol) the slope is
 ``LANES / 8 * 2**-KI`` of the error per beat. With the delay of ``D`` beats a
 pure integrator is stable below a gain of ``2 * sin(pi / (2 * (2D + 1)))``,
 which is 0.048 at ``D = 32``. The smallest legal ``KI`` gives 1/64 and the
-smallest legal ``KP`` gives a proportional gain of 1/2, and a loop simulation
-of the two together settles without overshoot beyond a few percent.
+smallest legal ``KP`` gives a proportional gain of 1/2. The tracker unit tests
+``pull_in_pos_ki_kp`` and ``pull_in_neg_ki_kp`` (``make test``, ``LANES = 8``
+and ``128``) run the two together from ``W = 0`` against an offset of
+``W = 27340``, just beyond 100 MHz, and fail on an overshoot above 3% of it.
 
 Synthesis and timing
 --------------------
