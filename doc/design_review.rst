@@ -44,7 +44,8 @@ formal document.
      - Carry-save prefix with one resolving add, normalization before each
        arg (14 magnitude bits in stage 1, 16 in stage 2), table-driven
        fourth-harmonic term, two CORDIC iterations a cycle only on narrow
-       data. The table totals 54.
+       data. The latency budget ends at cycle 52 counted from beat n+2,
+       which is 54 cycles with continuous input.
      - ``make synth`` job ``cpr_default_4`` (``lth_cpr`` at ``LANES = 4``
        with its units kept, 480 MHz on ASAP7, slow corner) meets timing with
        a worst slack of +303.3 ps, on the RTL before the slip corrector took
