@@ -76,7 +76,8 @@
 #define LTH_CPR_WINDOW_N1_MASK 0x000000FFu
 #define LTH_CPR_WINDOW_N2_SHIFT 16
 #define LTH_CPR_WINDOW_N2_MASK 0x003F0000u
-/* Builds with LANES below 16 reset N1 and N2 to 2*LANES-1 where that is lower */
+/* Builds with LANES below 16 reset N1 and N2 to 2*LANES-1 where that is lower.
+ * Without the ML stage N2 reads 0 and is not checked on a write. */
 #define LTH_CPR_WINDOW_RESET 0x000F0011u
 
 /* SLICER
@@ -89,6 +90,9 @@
 #define LTH_CPR_SLICER_RSHIFT_MASK 0x00070000u
 #define LTH_CPR_SLICER_SPACING_MIN 16u
 #define LTH_CPR_SLICER_RESET 0x00040400u
+
+/* LOOP, PRELOAD, LOCK_THR and FREQ are unmapped without the tracker. MODE.TRK_EN
+ * then reads 0 and a write of 1 to it is refused, and CTRL.PRELOAD reads 0. */
 
 /* LOOP, KI from log2(LANES) + 3 and KP 0 or from max(1, log2(LANES) - 2) */
 #define LTH_CPR_LOOP_KI_SHIFT 0
