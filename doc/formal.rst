@@ -5,9 +5,7 @@ Formal proofs
 has its own folder under ``dv/formal`` with a harness, an sby file and a
 Makefile, and a task counts as passed only when sby reports PASS. A failed,
 undecided or timed-out task fails the target, and a task still running after
-``PROOF_TIMEOUT`` seconds (1800 by default) is stopped and fails. The
-Makefile of the ``unwrap`` proof does not apply that limit, so a hung run of
-it holds ``make formal`` until it is stopped by hand. Every property apart
+``PROOF_TIMEOUT`` seconds (1800 by default) is stopped and fails. Every property apart
 from the two-tracker comparison of ``copies_tracker`` is also written as a
 concurrent assertion in the bound checker of its unit, so the same rule is
 checked in every Verilator simulation at the shipped sizes.

@@ -85,6 +85,8 @@ waivers=${MUTANTS_WAIVERS:-dv/mutants/waivers.txt}
 jobs=${MUTANTS_JOBS:-$(nproc 2>/dev/null || echo 2)}
 export MUTANTS_BUILD_JOBS=${MUTANTS_BUILD_JOBS:-2}
 export MUTANTS_TIMEOUT=${MUTANTS_TIMEOUT:-600}
+# A waiver proof still running after this many seconds fails
+MUTANTS_PROOF_TIMEOUT=${MUTANTS_PROOF_TIMEOUT:-1800}
 export MUTANTS_ROOT=$root
 
 if [ ! -f "$table" ]; then
@@ -238,8 +240,8 @@ for id in "${!waived[@]}"; do
   proof=dv/mutants/proofs/$id.sby
   [ -f "$proof" ] || continue
   start=$(date +%s)
-  (cd dv/mutants/proofs && TMPDIR=${TMPDIR:-/tmp} sby -f -d "$out/proof_$id" "$id.sby") \
-    >"$out/proof_$id.log" 2>&1
+  (cd dv/mutants/proofs && TMPDIR=${TMPDIR:-/tmp} timeout "$MUTANTS_PROOF_TIMEOUT" \
+    sby -f -d "$out/proof_$id" "$id.sby") >"$out/proof_$id.log" 2>&1
   status=$(cut -d' ' -f1 "$out/proof_$id/status" 2>/dev/null)
   if [ "$status" = PASS ]; then
     echo "$id waiver proof passed, $(($(date +%s) - start))s"
