@@ -110,6 +110,9 @@ def run_case(variant, case, root, build, dat_dir):
         text = handle.read()
     line = f"{variant} {test} {seed}"
     if status == 0 and re.search(rf"^TEST {test} seed {seed}: PASS", text, re.M):
+        stale = known_failures.stale("top", [f"{line} PASS"])
+        if stale:
+            return True, f"stale known failure: top {stale[0]} (the test passed)"
         return True, None
     if known_failures.listed("top", f"{line} FAIL"):
         log_line(f"  known failure: {line} FAIL")
@@ -275,7 +278,7 @@ def analyse(merged):
     for name in sorted(bins):
         if bins[name] > 0:
             if name in known:
-                errors.append(f"cover point {name} is hit but listed as a known miss")
+                errors.append(f"stale known failure: coverage {name} (the bin was hit)")
         elif name in known:
             log_line(f"  known miss: {name} ({known[name]})")
         else:
@@ -305,6 +308,14 @@ def main():
     merged = os.path.join(build, "coverage.dat")
     start = time.time()
     failures = []
+
+    # A misspelt line of the known-failure list would hide a failure
+    try:
+        known_failures.entries()
+    except (OSError, ValueError) as error:
+        log_line(f"FAIL: {error}")
+        log_line("coverage: FAIL before any run")
+        return 1
 
     if not args.report_only:
         shutil.rmtree(dat_dir, ignore_errors=True)

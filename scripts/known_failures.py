@@ -8,12 +8,44 @@ import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 KNOWN = os.path.join(ROOT, "dv/tests/known_failures.txt")
+CASES = os.path.join(ROOT, "dv/tests/cases")
 CLOSING = re.compile(r"^[A-Za-z0-9_]+: [0-9]+ passed, [0-9]+ failed")
 FAIL_WORD = re.compile(r"\bFAIL\b")
 LINE_LIMIT = 160
 TAIL_LINES = 15
 
+# A line names a case of its suite's list. The unit suites and the model have
+# no case list, so their failures cannot be listed.
+CASE_LISTS = {"top": "top_tests.txt", "top_wide": "top_tests_l128.txt", "perf": "perf_tests.txt"}
+FORMS = {"top": "variant test seed FAIL", "top_wide": "variant test seed FAIL", "perf": "FAIL test"}
+
 _entries = None
+
+
+def cases(suite):
+    """Tests of a suite's case list, named as test_of() names them."""
+    found = set()
+    with open(os.path.join(CASES, CASE_LISTS[suite])) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) < 3 or fields[0].startswith("#"):
+                continue
+            found.add(fields[1] if suite == "perf" else " ".join(fields[:3]))
+    return found
+
+
+def test_of(suite, text):
+    """Test that a line's text names, such as "l16 soak 101" for top and top_wide
+    (from l16 soak 101 FAIL) or "ber_16qam" for perf (from FAIL ber_16qam)."""
+    words = text.split()
+    if suite == "perf":
+        return words[1] if len(words) >= 2 and words[0] == "FAIL" else None
+    return " ".join(words[:3]) if len(words) >= 4 and words[3] == "FAIL" else None
+
+
+def pass_line(suite, test):
+    """Line of a suite's log that says a test ran and passed."""
+    return f"PASS {test}" if suite == "perf" else f"{test} PASS"
 
 
 def entries():
@@ -27,10 +59,18 @@ def entries():
                 if not fields or fields[0].startswith("#"):
                     continue
 
-                # A suite without a text would match every line of its log
+                # A suite without a text would match every line of its log,
+                # and a typo in a test would hide the failure it stands for
+                suite = fields[0]
                 if len(fields) < 2:
-                    raise ValueError(f"{KNOWN}:{number}: suite {fields[0]} names no failure")
-                found.append((fields[0], fields[1]))
+                    raise ValueError(f"{KNOWN}:{number}: suite {suite} names no failure")
+                if suite != "coverage" and suite not in CASE_LISTS:
+                    raise ValueError(f"{KNOWN}:{number}: suite {suite} is none of coverage, "
+                                     + ", ".join(sorted(CASE_LISTS)))
+                if suite in CASE_LISTS and test_of(suite, fields[1]) not in cases(suite):
+                    raise ValueError(f"{KNOWN}:{number}: {suite} {fields[1]} names no test of "
+                                     f"dv/tests/cases/{CASE_LISTS[suite]} as {FORMS[suite]}")
+                found.append((suite, fields[1]))
         _entries = found
     return _entries
 
@@ -39,6 +79,15 @@ def listed(suite, line):
     """True if a line of the list names the suite and a text the line contains."""
     return any(known_suite == suite and re.search(re.escape(text) + r"(?!\w)", line)
                for known_suite, text in entries())
+
+
+def stale(suite, lines):
+    """Listed failures of a suite whose test ran and passed in a log's lines. A
+    test that did not run in the log is not stale."""
+    present = {line.rstrip() for line in lines}
+    return [text for known_suite, text in entries()
+            if known_suite == suite and suite in CASE_LISTS
+            and pass_line(suite, test_of(suite, text)) in present]
 
 
 def misses(suite="coverage"):
@@ -78,6 +127,7 @@ def judge(name, text, status, seconds="?"):
         verdict.problems.append(f"no closing line (exit {exit_text})")
         verdict.report.append(f"{name}: no closing line (exit {exit_text}); last lines of its log:")
         verdict.report += [f"  {line}" for line in lines[-TAIL_LINES:]]
+        report_stale(verdict, suite, lines)
         return verdict
     verdict.closing = closings[-1]
     verdict.report.append(f"{name}: {verdict.closing.split(': ', 1)[1]} ({seconds} s)")
@@ -100,16 +150,37 @@ def judge(name, text, status, seconds="?"):
         exited = "without status" if status is None else status
         verdict.problems.append(f"exited {exited} with no failing test")
         verdict.report.append(f"  {name} exited {exited} with no failing test")
+    report_stale(verdict, suite, lines)
     return verdict
+
+
+def report_stale(verdict, suite, lines):
+    """A listed failure whose test passed fails the run until its line is removed."""
+    for text in stale(suite, lines):
+        verdict.problems.append(f"stale known failure: {suite} {text}")
+        verdict.report.append(f"  stale known failure: {suite} {text} (the test passed)")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("name", help="suite run, such as top:l16")
-    parser.add_argument("log")
+    parser.add_argument("--check", action="store_true",
+                        help="check the lines of the list alone, before a run")
+    parser.add_argument("name", nargs="?", help="suite run, such as top:l16")
+    parser.add_argument("log", nargs="?")
     parser.add_argument("status", nargs="?", default="", help="exit status of the run")
     parser.add_argument("seconds", nargs="?", default="?")
     args = parser.parse_args()
+    if args.check:
+        try:
+            count = len(entries())
+        except (OSError, ValueError) as error:
+            print(f"known_failures: {error}", file=sys.stderr)
+            return 2
+        print(f"known_failures: {count} lines name known suites and tests "
+              "(coverage bins are checked against the coverage data)")
+        return 0
+    if args.log is None:
+        parser.error("needs a suite run and its log")
 
     # The first line carries passed, failed and unexpected counts for the caller
     try:

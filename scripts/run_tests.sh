@@ -3,7 +3,8 @@
 # sums them up. A suite that fails to build, crashes or prints no closing line
 # counts as failed, and so does one whose closing line reports more failures
 # than it names FAIL lines. A failing test passes the run only when a line of
-# dv/tests/known_failures.txt names its suite and a text its FAIL line contains.
+# dv/tests/known_failures.txt names its suite and a text its FAIL line contains,
+# and a listed test that ran and passed fails the run until its line is removed.
 # Usage: scripts/run_tests.sh BUILD_DIR JOBS
 set -uo pipefail
 build=$(realpath -m "${1:-build}")
@@ -17,6 +18,13 @@ wide_share=$(( wide_jobs / 2 ))
 wide_builds=${WIDE_BUILDS:-2}
 wide=$build/wide
 mkdir -p "$build/logs"
+
+# A list line with a misspelt suite or test would hide the failure it stands
+# for, so the list is checked before anything runs
+if ! "$(dirname "$0")/known_failures.py" --check; then
+  echo "run_tests: the known-failure list does not check, so nothing was run"
+  exit 1
+fi
 
 # name, job it waits for (- for none), cores it takes, directory, make target
 # and arguments. The name before a colon is the suite that known failures
