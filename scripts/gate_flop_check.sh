@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# Liberty flops of the simulation netlist against the platform's Verilog models
+# Usage: scripts/gate_flop_check.sh OUT_DIR CELL_LIST [LIBERTY...]
+set -euo pipefail
+
+out=$(realpath -m "${1:?output folder}")
+cell_list=${2:?cell list}
+shift 2
+libs=("$@")
+
+: "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
+stdcell="$FLOW_HOME/platforms/asap7/verilog/stdcell"
+for tool in python3 iverilog vvp; do
+  command -v "$tool" >/dev/null || { echo "flop check: $tool not found"; exit 1; }
+done
+[ -s "$cell_list" ] || { echo "flop check: cell list $cell_list missing or empty"; exit 1; }
+
+# Liberty files as the flow lists them, unless given
+if [ ${#libs[@]} -eq 0 ]; then
+  mkdir -p "$out/flow"
+  cat >"$out/flow/config.mk" <<MK
+export PLATFORM = asap7
+export DESIGN_NAME = lth_cpr
+export CORNER = WC
+MK
+  read -r -a libs <<<"$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$out/flow/config.mk" \
+    WORK_HOME="$out/flow" print-LIB_FILES 2>/dev/null | sed -n 's/^LIB_FILES: //p')"
+fi
+[ ${#libs[@]} -gt 0 ] || { echo "flop check: no liberty files"; exit 1; }
+
+mkdir -p "$out"
+python3 scripts/gate_flop_check.py --liberty "${libs[@]}" --out "$out" "$cell_list" ||
+  { echo "flop check: FAILED to write the cell wrappers"; exit 1; }
+mapfile -t types <"$out/flop_types.txt"
+[ ${#types[@]} -gt 0 ] || { echo "flop check: no flop type in $cell_list"; exit 1; }
+
+# Cell models as they are, in Icarus without timing checks
+models=("$stdcell"/*RVT*.v)
+[ -f "${models[0]}" ] || { echo "flop check: no cell models in $stdcell"; exit 1; }
+failed=0
+for type in "${types[@]}"; do
+  log="$out/$type.log"
+  if ! iverilog -g2012 -gno-specify -o "$out/$type.vvp" -s lth_gate_flop_tb \
+      "$out/$type.v" dv/gate/lth_gate_flop_tb.sv "${models[@]}" >"$out/$type.build.log" 2>&1; then
+    echo "flop check: $type Icarus build FAILED (log $out/$type.build.log)"
+    failed=1
+    continue
+  fi
+  timeout 600 vvp -n "$out/$type.vvp" +TRACE="$out/$type.trace" >"$log" 2>&1 || true
+  result=$(grep -m1 "^FLOPCHECK PASS $type:" "$log" || true)
+  if [ -n "$result" ]; then
+    echo "flop check: ${result#FLOPCHECK PASS }"
+  else
+    echo "flop check: $type FAILED: $(grep -m1 '^FLOPCHECK FAIL' "$log" | cut -d' ' -f4- || tail -1 "$log")"
+    failed=1
+  fi
+done
+[ "$failed" -eq 0 ] || exit 1
+echo "flop check: ${#types[@]} flop types equal to the Verilog models"
