@@ -95,18 +95,34 @@ def flop(cell_type, cell, pins, index, lines):
     reg = f"gate_state_{index}"
     lines.append(f"  reg {reg};")
     clock = edge(group["clocked_on"], pins)
+    controls = []
+    if group.get("clear"):
+        controls.append(("clear", group["clear"], "1'b0"))
+    if group.get("preset"):
+        controls.append(("preset", group["preset"], "1'b1"))
+    inverted_ok = True
+    if len(controls) == 2:
+        both = group.get("clear_preset_var1")
+        if both not in ("L", "H"):
+            raise ValueError(f"{cell_type}: clear_preset_var1 {both!r} is not supported")
+        if both == "H":
+            controls.reverse()
+        inverted_ok = group.get("clear_preset_var2") == {"L": "H", "H": "L"}[both]
+
+    # An asynchronous control that loses to the other one acts only while that
+    # one is inactive. Each flop waits on the rise of these conditions, so the
+    # release of the winner while the loser is still asserted loads the loser's
+    # value, as the platform's models do.
     events = [clock]
     branches = []
-    clear = group.get("clear")
-    preset = group.get("preset")
-    if clear:
-        events.append(edge(clear, pins))
-        branches.append((to_verilog(clear, pins), "1'b0"))
-    if preset:
-        events.append(edge(preset, pins))
-        branches.append((to_verilog(preset, pins), "1'b1"))
-    if clear and preset and group.get("clear_preset_var1") == "H":
-        branches.reverse()
+    blocked = []
+    for name, expression, value in controls:
+        condition = f"gate_{name}_{index}"
+        terms = [f"({to_verilog(expression, pins)})"] + [f"~{other}" for other in blocked]
+        lines.append(f"  wire {condition} = {' & '.join(terms)};")
+        events.append(f"posedge {condition}")
+        branches.append((condition, value))
+        blocked.append(condition)
     lines.append(f"  always @({' or '.join(events)})")
     keyword = "if"
     for condition, value in branches:
@@ -119,7 +135,7 @@ def flop(cell_type, cell, pins, index, lines):
             continue
         if function == state:
             value = reg
-        elif function in (state_inverted, "!" + state):
+        elif function in (state_inverted, "!" + state) and inverted_ok:
             value = "~" + reg
         else:
             raise ValueError(f"{cell_type}: output {pin} = {function!r}")
