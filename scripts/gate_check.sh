@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Gate-level checks of lth_cpr at LANES = 4: synthesis, one top-level test and reset from X
+# Gate-level checks of lth_cpr at LANES = 4: synthesis, the flop models, one top-level test and reset from X
 set -euo pipefail
 
 out=$(realpath -m "${1:-build/gate}")
@@ -87,6 +87,16 @@ missing=$(comm -23 "$out/cell_types.txt" "$out/cell_models.txt")
 echo "netlist: $instances cell instances of $(wc -l <"$out/cell_types.txt") types, all in the platform's cell models" |
   tee -a "$summary"
 
+# Flop types of the netlist against their cell models, before any test
+flop_log="$out/flop_check.log"
+# shellcheck disable=SC2086
+if ! scripts/gate_flop_check.sh "$out/flops" "$out/cell_types.txt" $libs >"$flop_log" 2>&1; then
+  grep '^flop check:' "$flop_log" || tail -5 "$flop_log"
+  fail "flop check FAILED (log $flop_log)"
+fi
+grep '^flop check: .*replay' "$flop_log" | sed 's/^flop check: /flops: /' | tee -a "$summary"
+tail -1 "$flop_log" | sed 's/^flop check: /flops: /' | tee -a "$summary"
+
 # Reset from X in Icarus with the cell models as they are. It runs beside the
 # Verilator build and test and is collected at the end.
 reset_log="$out/reset.log"
@@ -108,8 +118,9 @@ reset_pid=$!
 # Verilator needs about 35 kB per instance of the platform's cell models and
 # can let a flop built from their UDPs see the new value of the flop before
 # it, so the test runs on a flat copy of the netlist instead. Every cell there
-# is an assignment or a flop built from its liberty function, and yosys proves
-# each combinational function equal to the platform's Verilog model first.
+# is an assignment or a flop built from its liberty function. Yosys proves
+# each combinational function equal to the platform's Verilog model first,
+# and the flops were checked against their models above.
 sim_netlist="$out/lth_cpr_sim.v"
 start=$(date +%s)
 # shellcheck disable=SC2086

@@ -9,36 +9,39 @@ from gate_sim_netlist import flop, read_liberty
 
 
 def wrappers(cell_type, cell):
+    """Defines, the platform cell and the liberty flop, each as its own file text."""
     inputs = cell["inputs"]
     outputs = list(cell["outputs"])
     pins = {pin: f"pins[{bit}] " for bit, pin in enumerate(inputs)}
     pins.update({pin: f"outputs[{bit}] " for bit, pin in enumerate(outputs)})
     ports = f"(\n    input [{len(inputs) - 1}:0] pins,\n    output [{len(outputs) - 1}:0] outputs\n);\n"
 
-    lines = [f"`define LTH_FLOP_CELL \"{cell_type}\""]
-    lines.append(f"`define LTH_FLOP_INPUTS {len(inputs)}")
-    lines.append(f"`define LTH_FLOP_OUTPUTS {len(outputs)}")
-    lines.append(f"`define LTH_FLOP_PIN_NAMES \"{' '.join(inputs)}\"")
-    lines.append(f"`define LTH_FLOP_OUTPUT_NAMES \"{' '.join(outputs)}\"")
-    lines.append("")
+    defines = [
+        f"`define LTH_FLOP_CELL \"{cell_type}\"",
+        f"`define LTH_FLOP_INPUTS {len(inputs)}",
+        f"`define LTH_FLOP_OUTPUTS {len(outputs)}",
+        f"`define LTH_FLOP_PIN_NAMES \"{' '.join(inputs)}\"",
+        f"`define LTH_FLOP_OUTPUT_NAMES \"{' '.join(outputs)}\"",
+    ]
 
-    lines.append("module lth_gate_flop_model " + ports)
     connections = ",\n".join(f"      .{pin}({net.strip()})" for pin, net in pins.items())
-    lines.append(f"  {cell_type} u_cell (\n{connections}\n  );")
-    lines.append("endmodule\n")
+    model = [
+        "module lth_gate_flop_model " + ports,
+        f"  {cell_type} u_cell (\n{connections}\n  );",
+        "endmodule",
+    ]
 
-    lines.append("module lth_gate_flop_sim " + ports)
     body = []
     flop(cell_type, cell, pins, 0, body)
-    lines.extend(body)
-    lines.append("endmodule")
-    return "\n".join(lines) + "\n"
+    sim = ["module lth_gate_flop_sim " + ports] + body + ["endmodule"]
+    return {name: "\n".join(lines) + "\n" for name, lines in
+            (("defines.vh", defines), ("model.v", model), ("sim.v", sim))}
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--liberty", nargs="+", required=True)
-    parser.add_argument("--out", required=True, help="folder for one wrapper file per flop type")
+    parser.add_argument("--out", required=True, help="folder for the wrapper files of each flop type")
     parser.add_argument("cell_list", help="cell types, one a line")
     args = parser.parse_args()
 
@@ -57,11 +60,12 @@ def main():
         if cell["ff"] is None:
             continue
         try:
-            text = wrappers(cell_type, cell)
+            files = wrappers(cell_type, cell)
         except ValueError as error:
             sys.exit(f"gate_flop_check: {cell_type} cannot be checked: {error}")
-        with open(os.path.join(args.out, f"{cell_type}.v"), "w") as sink:
-            sink.write(text)
+        for name, content in files.items():
+            with open(os.path.join(args.out, f"{cell_type}_{name}"), "w") as sink:
+                sink.write(content)
         flops.append(cell_type)
 
     with open(os.path.join(args.out, "flop_types.txt"), "w") as sink:

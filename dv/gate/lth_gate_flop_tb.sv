@@ -22,6 +22,7 @@ module lth_gate_flop_tb;
   int path[NODES];
   int steps;
   int trace;
+  logic walking;
 
   lth_gate_flop_model u_model (
       .pins(pins),
@@ -66,26 +67,35 @@ module lth_gate_flop_tb;
     $fatal(1);
   endtask
 
+  // Inputs and known model outputs for the Verilator replay
+  task automatic record();
+    logic known;
+    known = ^model_outputs !== 1'bx;
+    if (trace != 0) $fdisplay(trace, "%h %h %0d", pins, known ? model_outputs : '0, known);
+  endtask
+
   // One input change, then both outputs compared
   task automatic change(input int pin);
     logic [INPUTS-1:0] before_pins;
     logic [OUTPUTS-1:0] before_outputs;
+    string origin;
+    string action;
+    string outcome;
     before_pins = pins;
     before_outputs = model_outputs;
     pins[pin] = ~pins[pin];
     #1;
     steps++;
-    if (trace != 0) $fdisplay(trace, "%h %h", pins, model_outputs);
-    if (model_outputs !== sim_outputs) begin
-      fail($sformatf("from %s with %s, %s %s: model %s, liberty flop %s", levels(
-           `LTH_FLOP_PIN_NAMES, INPUTS, before_pins), levels(
-           `LTH_FLOP_OUTPUT_NAMES, OUTPUTS, before_outputs), word(
-           `LTH_FLOP_PIN_NAMES, pin), pins[pin] ? "rises" : "falls", levels(
-           `LTH_FLOP_OUTPUT_NAMES, OUTPUTS, model_outputs), levels(
-           `LTH_FLOP_OUTPUT_NAMES, OUTPUTS, sim_outputs)));
-    end
+    record();
     if (^model_outputs === 1'bx) begin
-      fail($sformatf("model output unknown after step %0d", steps));
+      if (walking) fail($sformatf("model output unknown after step %0d", steps));
+    end else if (model_outputs !== sim_outputs) begin
+      origin  = levels(`LTH_FLOP_PIN_NAMES, INPUTS, before_pins);
+      origin  = {origin, " with ", levels(`LTH_FLOP_OUTPUT_NAMES, OUTPUTS, before_outputs)};
+      action  = {word(`LTH_FLOP_PIN_NAMES, pin), pins[pin] ? " rises" : " falls"};
+      outcome = {"model ", levels(`LTH_FLOP_OUTPUT_NAMES, OUTPUTS, model_outputs)};
+      outcome = {outcome, ", liberty flop ", levels(`LTH_FLOP_OUTPUT_NAMES, OUTPUTS, sim_outputs)};
+      fail($sformatf("from %s, %s: %s", origin, action, outcome));
     end
   endtask
 
@@ -143,15 +153,22 @@ module lth_gate_flop_tb;
     for (int index = 0; index < NODES; index++) seen[index] = 1'b0;
     for (int index = 0; index < EDGES; index++) tried[index] = 1'b0;
     steps = 0;
+    walking = 1'b0;
 
-    // Out of X with every input low, then one input at a time
+    // Out of X with every input low, then one input at a time. Outputs are
+    // compared only once the model's are known, because a liberty flop can
+    // load on a clock edge from X that the model ignores.
     pins = '0;
     #1;
-    if (model_outputs !== sim_outputs) fail("outputs differ with every input low");
+    record();
+    if (^model_outputs !== 1'bx && model_outputs !== sim_outputs)
+      fail("outputs differ with every input low");
     while (^model_outputs === 1'bx && steps < INIT_STEPS) change(steps % INPUTS);
-    if (^model_outputs === 1'bx) fail($sformatf("model output still unknown after %0d steps", steps));
+    if (^model_outputs === 1'bx)
+      fail($sformatf("model output still unknown after %0d steps", steps));
     $display("start: %s with %s after %0d steps", levels(`LTH_FLOP_PIN_NAMES, INPUTS, pins),
              levels(`LTH_FLOP_OUTPUT_NAMES, OUTPUTS, model_outputs), steps);
+    walking = 1'b1;
 
     // Every change of one input from every node the model reaches
     forever begin
@@ -161,7 +178,7 @@ module lth_gate_flop_tb;
       for (int pin = INPUTS - 1; pin >= 0; pin--) if (!tried[node*INPUTS+pin]) untried = pin;
       if (untried >= 0) begin
         change(untried);
-        tried[node*INPUTS+untried] = 1'b1;
+        tried[node*INPUTS+untried]  = 1'b1;
         target[node*INPUTS+untried] = current_node();
       end else begin
         length = plan(node);
@@ -170,8 +187,7 @@ module lth_gate_flop_tb;
           edge_index = path[index];
           change(edge_index % INPUTS);
           if (current_node() != target[edge_index]) begin
-            fail($sformatf("model left node %0d for %0d, not %0d as before", edge_index / INPUTS,
-                           current_node(), target[edge_index]));
+            fail($sformatf("model not repeatable at step %0d", steps));
           end
         end
       end
