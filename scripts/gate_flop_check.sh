@@ -35,7 +35,8 @@ mapfile -t types <"$out/flop_types.txt"
 [ ${#types[@]} -gt 0 ] || { echo "flop check: no flop type in $cell_list"; exit 1; }
 
 # Each flop against its cell model in Icarus, without timing checks, then the
-# same flop in Verilator against the model's trace, as the netlist test runs it
+# same flop in Verilator against the model's trace, with the random initial
+# values of the netlist test
 models=("$stdcell"/*RVT*.v)
 [ -f "${models[0]}" ] || { echo "flop check: no cell models in $stdcell"; exit 1; }
 failed=0
@@ -59,14 +60,14 @@ for type in "${types[@]}"; do
   fi
 
   replay_log="$out/$type.replay.log"
-  if ! verilator --binary --timing --timescale 1ns/1ps -j 1 --top-module lth_gate_flop_replay -Mdir "$out/$type.obj" \
+  if ! verilator --binary --timing --x-initial unique --x-assign unique --timescale 1ns/1ps -j 1 --top-module lth_gate_flop_replay -Mdir "$out/$type.obj" \
       "$out/${type}_defines.vh" "$out/${type}_sim.v" dv/gate/lth_gate_flop_replay.sv \
       >"$out/$type.replay_build.log" 2>&1; then
     echo "flop check: $type Verilator build FAILED (log $out/$type.replay_build.log)"
     failed=1
     continue
   fi
-  timeout 600 "$out/$type.obj/Vlth_gate_flop_replay" +TRACE="$out/$type.trace" >"$replay_log" 2>&1 || true
+  timeout 600 "$out/$type.obj/Vlth_gate_flop_replay" +verilator+rand+reset+2 +verilator+seed+1 +TRACE="$out/$type.trace" >"$replay_log" 2>&1 || true
   replay=$(grep -m1 "^REPLAY PASS $type:" "$replay_log" || true)
   if [ -z "$replay" ]; then
     echo "flop check: $type FAILED in Verilator: $(grep -m1 '^REPLAY FAIL' "$replay_log" | cut -d' ' -f4- ||

@@ -35,7 +35,9 @@ module lth_gate_flop_replay;
     lines = 0;
     compared = 0;
 
-    // Model outputs still unknown at the start are not compared
+    // The first line holds the levels at time 0, reached from X in Icarus and
+    // from random values here, and a control asserted from time 0 is no edge
+    // for Verilator. That line and any unknown model output are not compared.
     forever begin
       fields = $fscanf(trace, "%h %h %d\n", vector, expected, known);
       if (fields == -1) break;
@@ -43,7 +45,7 @@ module lth_gate_flop_replay;
       lines++;
       pins = vector;
       #1;
-      if (known != 0) begin
+      if (lines > 1 && known != 0) begin
         if (sim_outputs !== expected) begin
           fail($sformatf("line %0d: model %b, liberty flop %b", lines, expected, sim_outputs));
         end
