@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
 # Liberty flops of the simulation netlist against the platform's Verilog models
-# Usage: scripts/gate_flop_check.sh OUT_DIR CELL_LIST [LIBERTY...]
 set -euo pipefail
 
-out=$(realpath -m "${1:?output folder}")
-cell_list=${2:?cell list}
+usage="usage: scripts/gate_flop_check.sh OUT_DIR CELL_LIST [LIBERTY...]"
+out=$(realpath -m "${1:?$usage}")
+cell_list=${2:?$usage}
 shift 2
 libs=("$@")
 
