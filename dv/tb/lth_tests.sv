@@ -881,11 +881,13 @@ class lth_tests;
 
   task automatic tracker_run(real word, real ramp_words, int ki, int kp, bit preload,
                              int beats, bit check_hold, real tolerance = 1200.0,
-                             bit reset_lock_thr = 1'b0);
+                             bit reset_lock_thr = 1'b0, int lock_thr = 30000,
+                             int hold_beats = -1);
     cfg_t c;
     real linewidth;
     int regs[16];
     if (!HAS_TRACKER) fail_text("tracker test needs a build with HAS_TRACKER");
+    if (hold_beats < 0) hold_beats = 8 * tx.frame_beats;
     if (!$value$plusargs("SNR=%f", link_snr_db)) link_snr_db = 24.0;
     c = cfg_link(0, link_snr_db);
     c.n1 = min_int(63, NMAX1);
@@ -896,7 +898,7 @@ class lth_tests;
       programmed = cfg_reset();
       programmed_valid = 1;
     end else begin
-      c.lock_thr = 30000;
+      c.lock_thr = lock_thr;
       void'($value$plusargs("LOCK_THR=%d", c.lock_thr));
     end
 
@@ -918,7 +920,7 @@ class lth_tests;
       lth_model_regs(regs);
       expect_lock(laser.frequency * 16777216.0 / (2.0 * PI), tolerance);
       reg_write(ADDR_STATUS, 32'h1F);
-      send_beats(8 * tx.frame_beats);
+      send_beats(hold_beats);
       check_stats();
       expect_lock(laser.frequency * 16777216.0 / (2.0 * PI), tolerance);
       lth_model_regs(regs);
@@ -974,6 +976,29 @@ class lth_tests;
     end
   endtask
 
+  // Every FREQ read against the model after the last beat accepted two or
+  // more cycles before the access cycle
+  task automatic check_freq_reads(int last);
+    int beat;
+    beat = -1;
+    for (int r = 0; r < freq_ids.size(); r++) begin
+      longint at;
+      if (!transfer_cycle.exists(freq_ids[r])) fail_text("FREQ read without a completion cycle");
+      at = transfer_cycle[freq_ids[r]];
+      while (beat < last && beat_cycle[beat+1] <= at - 2) beat++;
+      if (beat < 0) begin
+        if (freq_values[r] != 0) register_fail("FREQ before the first beat", -1, 0, freq_values[r]);
+      end else begin
+        if ($signed(freq_values[r][15:0]) != beat_word[beat])
+          register_fail($sformatf("FREQ.W after beat %0d", beat), -1, beat_word[beat],
+                        $signed(freq_values[r][15:0]));
+        if (freq_values[r][16] != beat_lock[beat])
+          register_fail($sformatf("FREQ.LOCK after beat %0d", beat), -1, beat_lock[beat],
+                        freq_values[r][16]);
+      end
+    end
+  endtask
+
   // Pull-in from +80 MHz (21845 A24 per symbol) with LOCK_THR at its reset
   // value. The block average of a given offset scales with LANES, so at
   // LANES = 16 the reset threshold stands for about 15000 A24 units per symbol.
@@ -991,7 +1016,6 @@ class lth_tests;
     int first_lock;
     int first_end;
     int bound;
-    int beat;
     int regs[16];
 
     if (!HAS_TRACKER) fail_text("tracker test needs a build with HAS_TRACKER");
@@ -1025,25 +1049,7 @@ class lth_tests;
     last = accepted - 1;
     if (!beat_cycle.exists(last) || !beat_cycle.exists(0)) fail_text("watcher lost beats");
 
-    // Every FREQ read against the model after the last beat accepted two or
-    // more cycles before the access cycle
-    beat = -1;
-    for (int r = 0; r < freq_ids.size(); r++) begin
-      longint at;
-      if (!transfer_cycle.exists(freq_ids[r])) fail_text("FREQ read without a completion cycle");
-      at = transfer_cycle[freq_ids[r]];
-      while (beat < last && beat_cycle[beat+1] <= at - 2) beat++;
-      if (beat < 0) begin
-        if (freq_values[r] != 0) register_fail("FREQ before the first beat", -1, 0, freq_values[r]);
-      end else begin
-        if ($signed(freq_values[r][15:0]) != beat_word[beat])
-          register_fail($sformatf("FREQ.W after beat %0d", beat), -1, beat_word[beat],
-                        $signed(freq_values[r][15:0]));
-        if (freq_values[r][16] != beat_lock[beat])
-          register_fail($sformatf("FREQ.LOCK after beat %0d", beat), -1, beat_lock[beat],
-                        freq_values[r][16]);
-      end
-    end
+    check_freq_reads(last);
 
     // Pull-in: the first beat from which |W - 21845| stays within TOLERANCE
     pulled = -1;
@@ -1081,6 +1087,117 @@ class lth_tests;
     if (regs[2][2]) fail("TRK_UNLOCK", last, -1, -1, 0, 1);
   endtask
 
+  // LOCK_THR that stands for 1875 A24 units per symbol, the offset of the
+  // reset value at LANES = 128
+  function automatic int scaled_lock_thr();
+    return 1875 * LANES / 8;
+  endfunction
+
+  // The loop of trk_pullin_pos at LANES = 16 (KI = 8, KP = 4, 1600 beats)
+  // carried to this build. KI stays, the beats scale with 16 / LANES, and
+  // below 16 lanes the proportional path is left off. The start is the edge
+  // of the specified range.
+  task automatic scaled_pullin(real word);
+    localparam int REFERENCE_LANES = 16;
+    localparam int KI = 8;
+    localparam int REFERENCE_KP = 4;
+    localparam int REFERENCE_BEATS = 1600;
+    int kp;
+    int beats;
+    int hold;
+
+    if (KI < KI_MIN) fail_text($sformatf("KI = %0d is illegal at LANES = %0d", KI, LANES));
+    kp = (LANES >= REFERENCE_LANES) ? REFERENCE_KP + $clog2(LANES / REFERENCE_LANES) : 0;
+    beats = REFERENCE_BEATS * REFERENCE_LANES / LANES;
+    hold = 8 * tx.frame_beats;
+    if (LANES < REFERENCE_LANES) hold = hold * REFERENCE_LANES / LANES;
+    $display("scaled pull-in: KI %0d, KP %0d, LOCK_THR %0d, %0d beats, hold %0d", KI, kp,
+             scaled_lock_thr(), beats, hold);
+    tracker_run(word, 0.0, KI, kp, 0, beats, 1, 1200.0, 0, scaled_lock_thr(), hold);
+  endtask
+
+  // LOCK against the offset that the scaled LOCK_THR stands for. Each commit
+  // preloads W at a set distance from the carrier offset, and KI = 24 holds
+  // it there, so every block average is 1.5 or 0.5 times the threshold.
+  // +LOCK_THR programs another threshold but keeps the distances.
+  task automatic test_trk_lock_thr();
+    localparam real WORD = 13653.0;
+    localparam real LOCK_OFFSET = 1875.0;
+    localparam int BLOCK = 256;
+    localparam int SEGMENTS = 4;
+    real distance[SEGMENTS];
+    int preload[SEGMENTS];
+    cfg_t c;
+    int first;
+    int next;
+    int last;
+    int want;
+    int checked;
+
+    if (!HAS_TRACKER) fail_text("tracker test needs a build with HAS_TRACKER");
+    distance = '{1.5, 0.5, -0.5, -1.5};
+    link_snr_db = 24.0;
+    c = cfg_link(0, link_snr_db);
+    c.n1 = min_int(63, NMAX1);
+    c.trk_en = 1;
+    c.ki = 24;
+    c.kp = 0;
+    c.lock_thr = scaled_lock_thr();
+    void'($value$plusargs("LOCK_THR=%d", c.lock_thr));
+    laser.set_linewidth(0.0);
+    laser.set_offset_a24(WORD);
+
+    watching = 1;
+    polling = 1;
+    fork
+      watch();
+      poll_freq();
+    join_none
+    for (int s = 0; s < SEGMENTS; s++) begin
+      preload[s] = int'(WORD - distance[s] * LOCK_OFFSET);
+      c.preload = preload[s];
+      start_link(c, 1'b1);
+      send_beats(4 * BLOCK);
+      check_stats();
+    end
+    polling = 0;
+    drain();
+    watching = 0;
+    wait_cycles(2);
+    check_stats();
+
+    if (commit_beats.size() != SEGMENTS)
+      fail_text($sformatf("%0d commits taken", commit_beats.size()));
+    last = accepted - 1;
+    if (!beat_cycle.exists(last) || !beat_cycle.exists(0)) fail_text("watcher lost beats");
+    check_freq_reads(last);
+    if (freq_ids.size() < accepted / 4) fail_text($sformatf("only %0d FREQ reads", freq_ids.size()));
+
+    // LOCK from the preload's own blocks: never at 1.5 thresholds, and at 0.5
+    // from the end of the first block made only of slopes after the preload
+    checked = 0;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      first = commit_beats[s];
+      next = (s + 1 < SEGMENTS) ? commit_beats[s+1] : last + 1;
+      if (next - first < 3 * BLOCK) fail_text($sformatf("segment %0d too short", s));
+      for (int k = first; k < next; k++) begin
+        if (beat_word[k] > preload[s] + 1 || beat_word[k] < preload[s] - 1)
+          fail("W held", k, -1, -1, preload[s], beat_word[k]);
+        want = -1;
+        if (distance[s] > 1.0 || distance[s] < -1.0 || k < first + BLOCK) want = 0;
+        else if (k >= first + 2 * BLOCK) want = 1;
+        if (want >= 0) begin
+          checked++;
+          if (int'(beat_lock[k]) != want)
+            fail($sformatf("LOCK at %0.1f thresholds", distance[s]), k, -1, -1, want, beat_lock[k]);
+        end
+      end
+    end
+    $display("trk_lock_thr: LOCK_THR %0d, commits at beats %0d %0d %0d %0d, %0d beats checked,",
+             c.lock_thr, commit_beats[0], commit_beats[1], commit_beats[2], commit_beats[3],
+             checked, " %0d FREQ reads", freq_ids.size());
+  endtask
+
   `include "lth_cover_tests.sv"
   `include "lth_soak_test.sv"
 
@@ -1106,6 +1223,9 @@ class lth_tests;
       "trk_gain": tracker_run(13670.0, 0.0, KI_MIN, KP_MIN, 0, 1200, 1, 4000.0);
       "trk_lock50": tracker_run(13670.0, 0.0, KI_MIN + 2, 0, 1, 600, 1, 1200.0, 1);
       "trk_lock80": test_trk_lock80();
+      "trk_scaled_pos": scaled_pullin(27307.0);
+      "trk_scaled_neg": scaled_pullin(-27307.0);
+      "trk_lock_thr": test_trk_lock_thr();
       "cover_gaps": test_cover_gaps();
       "cover_pilots": test_cover_pilots();
       "cover_slips": test_cover_slips();
