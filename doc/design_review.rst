@@ -111,7 +111,9 @@ formal document.
        gain limits derived for D, and an assertion that the queue never runs
        empty.
      - ``top:trk_pullin_pos``, ``top:trk_pullin_neg``, ``top:trk_ramp``,
-       ``top:trk_gain`` (largest legal gains) and the ``tracker`` unit test.
+       ``top:trk_gain`` (largest legal gains), ``top:trk_scaled_pos`` and
+       ``top:trk_scaled_neg`` (the pull-in carried to ``LANES = 4``) and the
+       ``tracker`` unit test.
    * - R9
      - In the first cycles after reset an internal synchronizer dropped a
        beat, the first slope compared against a reset value and fed a false
@@ -195,7 +197,9 @@ formal document.
        ``LOCK_THR``, whose reset value of 30000 is derived in the
        specification from the slope noise.
      - ``top:trk_lock80`` (loop enabled at +80 MHz with the reset
-       ``LOCK_THR``, ``LOCK`` low until pull-in), the ``tracker`` unit tests
+       ``LOCK_THR``, ``LOCK`` low until pull-in), ``top:trk_lock_thr``
+       (the threshold scaled to ``LANES = 16`` and ``4`` against held
+       offsets of 1.5 and 0.5 times its offset), the ``tracker`` unit tests
        ``lock_unlock`` and ``lock_floor``, and the model self-tests ``lock
        detector blocks, threshold, preload and TRK_EN`` and ``slope noise at
        the operating points against LOCK_THR``.

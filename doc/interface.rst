@@ -284,7 +284,8 @@ It stands for a residual offset of 30000 / (8 * 128) A18 units per symbol,
 about 6.9 MHz at 61.44 GBaud, well below a loop that has not pulled in (an
 offset of +80 MHz gives a block average of about 350,000). The block average
 of a given offset scales with ``LANES``, so in narrower builds the same value
-stands for a larger offset, 55 MHz at ``LANES = 16``.
+stands for a larger offset (55 MHz at ``LANES = 16``). Software scales it as
+given in `Tracker gains and lock threshold`_.
 
 With the loop closed at zero offset (``KI = 11``, ``KP = 7``) and 32 blocks per
 point, ``make -C dv/model test`` measures these block averages at
@@ -560,9 +561,9 @@ example, a 16QAM symbol at level (3, -1) has ``in_sym = (3, -1) * SPACING / 16``
 Link settings
 -------------
 
-The block takes any legal value of ``WEIGHT``, ``RSHIFT``, ``N1`` and ``N2``.
-This section gives the rule by which software derives them for a link, and the
-tests use the same rule. ``SPACING`` is the grid half-spacing of the link and
+The block takes any legal value of ``WEIGHT``, ``RSHIFT``, ``N1``, ``N2``,
+``KI``, ``KP`` and ``LOCK_THR``. This section gives the rules by which software
+derives them for a link and a build, and the tests use the same rules. ``SPACING`` is the grid half-spacing of the link and
 ``sigma`` the noise standard deviation per axis in input LSBs, from the link's
 Es/N0 and the mean symbol energy of the format at that spacing.
 
@@ -653,6 +654,56 @@ longer. With no phase noise, a longer window only lowers the
 estimator noise, so 32, 64 and 128QAM set both windows to their largest legal
 values (``N1 = NMAX1``, ``N2 = NMAX2``). 16QAM stays at ``N1 = 17`` with its
 A4 table and sets only ``N2 = NMAX2``.
+
+Tracker gains and lock threshold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An offset of ``f`` A24 units per symbol gives a slope of ``LANES * f / 8`` per
+beat, so the integral path moves ``W`` by ``2**-KI / 8`` of the remaining offset
+per symbol in every build. With the integral path alone the loop settles with
+a time constant of ``2**(KI + 3)`` symbols, or ``2**(KI + 3) / LANES`` beats.
+Software that carries a loop setting to another ``LANES`` therefore keeps
+``KI``, and the pull-in then takes the same number of symbols, with the number
+of beats scaled by ``1 / LANES``. The limit ``KI >= log2(LANES) + 3`` always
+allows this toward a narrower build, but toward a wider one only while ``KI``
+stays legal.
+
+The proportional path adds ``Delta * 2**-KP`` to ``W``, a gain of
+``LANES * 2**-KP / 8`` on the remaining offset, which
+``KP + log2(LANES_new / LANES_old)`` would keep. Below 16 lanes we leave
+``KP`` at 0 instead. That path passes the slope of every beat to ``W``
+unfiltered, and a narrow build measures the slope over few symbols with a short
+stage-1 window (``N1`` is at most 7 at ``LANES = 4``), so its noise reaches
+``W`` several times larger. The integral path sums the slopes, whose noise
+cancels from beat to beat. Without the proportional path the ``D``-beat delay
+must stay short against the time constant, as it does for ``KI = 8`` at
+``LANES = 4`` (32 of 512 beats).
+
+The block average of an offset ``f`` is also ``LANES * f / 8``, so
+``LOCK_THR`` must scale with ``LANES`` to stand for the same offset. Software
+sets ``LOCK_THR = 1875 * LANES / 8``, rounded down. This is the reset value at
+``LANES = 128`` and stands for 1875 A24 units per symbol in every build.
+
+=========  ==========================  ============  ============
+``LANES``  Time constant (beats)       Smallest KI   ``LOCK_THR``
+=========  ==========================  ============  ============
+4          ``2**(KI + 1)``             5             937
+16         ``2**(KI - 1)``             7             3750
+128        ``2**(KI - 4)``             10            30000
+=========  ==========================  ============  ============
+
+For example, the pull-in tests at ``LANES = 16`` use ``KI = 8``, ``KP = 4``
+and 1600 beats, and the same pull-in at ``LANES = 4`` uses ``KI = 8``,
+``KP = 0`` and 6400 beats.
+
+``LOCK`` rises at the end of the first block whose average is within the
+threshold. With a time constant longer than a block (256 beats) that can happen
+while ``W`` is still about 1875 units from the offset. Note also that the
+phase-noise part of the block average grows only as the square root of
+``LANES``. Scaled by ``sqrt(4 / 128)`` from the ``LANES = 128`` table above,
+the 16QAM operating point has a standard deviation of about 930 at
+``LANES = 4``, as large as the threshold there, so ``LOCK`` will drop in many
+blocks at that point.
 
 Constant-phase accuracy
 ~~~~~~~~~~~~~~~~~~~~~~~
