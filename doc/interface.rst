@@ -663,8 +663,8 @@ beat, so the integral path moves ``W`` by ``2**-KI / 8`` of the remaining offset
 per symbol in every build. With the integral path alone the loop settles with
 a time constant of ``2**(KI + 3)`` symbols, or ``2**(KI + 3) / LANES`` beats.
 Software that carries a loop setting to another ``LANES`` therefore keeps
-``KI``, and the pull-in then takes the same number of symbols, with the number
-of beats scaled by ``1 / LANES``. The limit ``KI >= log2(LANES) + 3`` always
+``KI``, and the pull-in then takes the same number of symbols, that is a
+number of beats in inverse proportion to ``LANES``. The limit ``KI >= log2(LANES) + 3`` always
 allows this toward a narrower build, but toward a wider one only while ``KI``
 stays legal.
 
