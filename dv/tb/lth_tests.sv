@@ -1096,7 +1096,7 @@ class lth_tests;
   // The loop of trk_pullin_pos at LANES = 16 (KI = 8, KP = 4, 1600 beats)
   // carried to this build. KI stays, the beats scale with 16 / LANES, and
   // below 16 lanes the proportional path is left off. The start is the edge
-  // of the specified range.
+  // of the specified range. +KP sets another proportional shift.
   task automatic scaled_pullin(real word);
     localparam int REFERENCE_LANES = 16;
     localparam int KI = 8;
@@ -1108,6 +1108,7 @@ class lth_tests;
 
     if (KI < KI_MIN) fail_text($sformatf("KI = %0d is illegal at LANES = %0d", KI, LANES));
     kp = (LANES >= REFERENCE_LANES) ? REFERENCE_KP + $clog2(LANES / REFERENCE_LANES) : 0;
+    void'($value$plusargs("KP=%d", kp));
     beats = REFERENCE_BEATS * REFERENCE_LANES / LANES;
     hold = 8 * tx.frame_beats;
     if (LANES < REFERENCE_LANES) hold = hold * REFERENCE_LANES / LANES;
