@@ -674,10 +674,13 @@ The proportional path adds ``Delta * 2**-KP`` to ``W``, a gain of
 ``KP`` at 0 instead. That path passes the slope of every beat to ``W``
 unfiltered, and a narrow build measures the slope over few symbols with a short
 stage-1 window (``N1`` is at most 7 at ``LANES = 4``), so its noise reaches
-``W`` several times larger. The integral path sums the slopes, whose noise
-cancels from beat to beat. Without the proportional path the ``D``-beat delay
-must stay short against the time constant, as it does for ``KI = 8`` at
-``LANES = 4`` (32 of 512 beats).
+``W`` several times larger. With ``KP = 2`` the pull-in test
+``trk_scaled_pos`` at ``LANES = 4`` ended with ``W`` 8,304 from the offset
+(``make -C dv/tb run VARIANT=l4_noml TEST=trk_scaled_pos SEED=61
+PLUSARGS=+KP=2``). The integral path sums the slopes, whose noise cancels from
+beat to beat. Without the proportional path the ``D``-beat delay must stay
+short against the time constant, as it does for ``KI = 8`` at ``LANES = 4``
+(32 of 512 beats).
 
 The block average of an offset ``f`` is also ``LANES * f / 8``, so
 ``LOCK_THR`` must scale with ``LANES`` to stand for the same offset. Software
@@ -693,8 +696,8 @@ sets ``LOCK_THR = 1875 * LANES / 8``, rounded down. This is the reset value at
 =========  ==========================  ============  ============
 
 For example, the pull-in tests at ``LANES = 16`` use ``KI = 8``, ``KP = 4``
-and 1600 beats, and the same pull-in at ``LANES = 4`` uses ``KI = 8``,
-``KP = 0`` and 6400 beats.
+and 1600 beats, and the same pull-in at ``LANES = 4`` (``trk_scaled_pos`` and
+``trk_scaled_neg``) uses ``KI = 8``, ``KP = 0`` and 6400 beats.
 
 ``LOCK`` rises at the end of the first block whose average is within the
 threshold. With a time constant longer than a block (256 beats) that can happen
