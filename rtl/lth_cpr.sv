@@ -36,6 +36,10 @@ module lth_cpr
     output logic                                        irq
 );
 
+  if (LANES < 4 || LANES > 128 || (LANES & (LANES - 1)) != 0) begin : g_lanes_check
+    $error("lth_cpr takes LANES as a power of two from 4 to 128");
+  end
+
   // Configuration and mark
   lth_cfg_t                                             regs_all_cfg;
   logic                                                 regs_ingress_mark_s0;
