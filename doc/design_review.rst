@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and who saw only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second reading of the
 plan added three more cases (S1 to S3), and a later change of the lock
-detector added S4. The table keeps each failing case,
+detector added S4. A reading of the RTL against the specification before
+release added D1 and D2. The table keeps each failing case,
 its severity, the fix, and the test or run that covers it. A row whose check
 does not exist yet, or does not pass, says so and is in the known-issues list
 of the README.
@@ -199,3 +200,29 @@ formal document.
        ``lock_unlock`` and ``lock_floor``, and the model self-tests ``lock
        detector blocks, threshold, preload and TRK_EN`` and ``slope noise at
        the operating points against LOCK_THR``.
+   * - D1
+     - ``lth_cpr`` took any ``LANES``. At ``LANES = 2`` it linted clean,
+       with the tracker taps on lanes 0, 0, 1 and 1 and a smallest ``KI``
+       of 4. At ``LANES = 12`` lint only warned about a stage-1 weight copy
+       index, and the NCO base would step by 16 W a beat instead of 12 W.
+     - low
+     - The top stops elaboration with an error unless ``LANES`` is a power
+       of two from 4 to 128. Verilator reports that error as a warning, so
+       it stops the Verilator and slang runs of ``make lint``, but not a
+       testbench build (see D2).
+     - Lint with the checkers at ``LANES = 2`` and ``12`` fails on the
+       check, and at 4, 8, 16, 32 and 64 it is clean in all four builds.
+       ``make lint`` runs at the default ``LANES`` only, so CI does not try
+       an illegal value.
+   * - D2
+     - The elaboration checks of the RTL (the stage-2 schedule, the CORDIC
+       stage counts and the ``LANES`` check of D1) do not stop a Verilator
+       testbench build. Verilator 5.052 reports ``$error`` and ``$fatal``
+       during elaboration as the warnings ``USERERROR`` and ``USERFATAL``,
+       and the testbenches build with ``-Wno-fatal``. A lint-only run at
+       ``LANES = 2`` with the top-level testbench's warning flags printed
+       the D1 message and finished with status 0.
+     - low
+     - None yet. Building with ``-Werror-USERERROR -Werror-USERFATAL``
+       would make these checks stop a testbench build.
+     - Not covered, listed in the known issues of the README.

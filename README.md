@@ -46,8 +46,8 @@ symbols, hard decisions and per-symbol phases.
 - Slip corrector with a programmable 64-entry QPSK pilot sequence and a vote.
 - APB4 registers with shadow copies committed at a frame start, statistics
   and a masked level interrupt. The C header is `sw/lth_cpr_regs.h`.
-- Build options `HAS_ML`, `HAS_CROSS` and `HAS_TRACKER`, and `LANES` from 4
-  to 128.
+- Build options `HAS_ML`, `HAS_CROSS` and `HAS_TRACKER`, and `LANES` as a
+  power of two from 4 to 128, which the top checks at elaboration.
 
 The specification is `doc/interface.rst`. Its section Link settings gives the
 weight table, `RSHIFT` and windows that software loads for each format: the
@@ -238,3 +238,4 @@ Failing tests stay in the suite and are listed in
 | One serial slip vote for the proof and the checker | `slip_vote_formal.sv` and `lth_slip_scan_checker.sv` now share `lth_slip_vote_serial.sv`, so a fault in that reference would no longer show as a disagreement between two copies |
 | Known-failure list | a listed failure that starts to pass is not reported, so a stale line can stay in `dv/tests/known_failures.txt` |
 | The tracker copy proof has no simulation form | `copies_tracker` compares two trackers side by side; in simulation only the marked preload is asserted |
+| Elaboration checks do not stop a testbench build | Verilator 5.052 reports `$error` and `$fatal` during elaboration as warnings, and the testbenches build with `-Wno-fatal`, so the `LANES` check of the top and the schedule and stage-count checks of stage 2 and the CORDICs stop only a Verilator lint run without `-Wno-fatal` and slang, as in `make lint` (design review row D2) |
