@@ -210,10 +210,10 @@ formal document.
        of two from 4 to 128. Verilator reports that error as a warning, so
        it stops the Verilator and slang runs of ``make lint``, but not a
        testbench build (see D2).
-     - Lint with the checkers at ``LANES = 2`` and ``12`` fails on the
-       check, and at 4, 8, 16, 32 and 64 it is clean in all four builds.
-       ``make lint`` runs at the default ``LANES`` only, so CI does not try
-       an illegal value.
+     - Verilator lint with the flags and checkers of ``make lint`` fails on
+       the check at ``LANES = 2`` and ``12``, and is clean at 4, 8, 16, 32
+       and 64 in all four builds. ``make lint`` itself runs at the default
+       ``LANES`` only, so CI does not try an illegal value.
    * - D2
      - The elaboration checks of the RTL (the stage-2 schedule, the CORDIC
        stage counts and the ``LANES`` check of D1) do not stop a Verilator
