@@ -223,6 +223,7 @@ formal document.
        ``LANES = 2`` with the top-level testbench's warning flags printed
        the D1 message and finished with status 0.
      - low
-     - None yet. Building with ``-Werror-USERERROR -Werror-USERFATAL``
-       would make these checks stop a testbench build.
+     - None yet. With ``-Werror-USERERROR -Werror-USERFATAL`` added to the
+       same lint-only run, Verilator stopped on the D1 check with status 1,
+       so these two options in the testbench flags would close the gap.
      - Not covered, listed in the known issues of the README.
