@@ -47,7 +47,7 @@ GFLAGS := -GLANES=$(word 1,$(PARAMS)) -GHAS_ML=$(word 2,$(PARAMS)) \
 	-GHAS_CROSS=$(word 3,$(PARAMS)) -GHAS_TRACKER=$(word 4,$(PARAMS))
 
 VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style -Wno-DECLFILENAME \
+	-Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style -Wno-DECLFILENAME \
 	--top-module lth_tb_top --timescale 1ns/1ps -j $(JOBS) -MAKEFLAGS "OPT_FAST=$(OPT) OPT_SLOW=-O0" \
 	-CFLAGS "-std=c++17 $(COPT) -I$(MODEL_DIR)" -I$(TB_DIR) -y $(REPO_DIR)/rtl $(COVERAGE_FLAGS)
 

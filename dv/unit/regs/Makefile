@@ -24,7 +24,7 @@ PARAMS_lanes8 := -GLANES=8
 
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) \
 	--x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style \
+	-Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style \
 	-CFLAGS -I$(ROOT)/sw --top-module lth_regs_tb $(COVERAGE_FLAGS)
 
 .PHONY: test build clean

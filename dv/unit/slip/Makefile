@@ -21,7 +21,7 @@ SOURCES := $(ROOT)/rtl/lth_pkg.sv \
 	$(ROOT)/rtl/checkers/lth_slip_checker.sv \
 	$(CURDIR)/tb_slip.sv
 
-VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -j 2 --top-module tb_slip $(COVERAGE_FLAGS)
 
 lanes = $(patsubst lanes%,%,$(word 1,$(subst _, ,$(1))))

@@ -16,7 +16,7 @@ SOURCES := $(addprefix $(ROOT)/rtl/,lth_pkg.sv lth_beat_hold.sv lth_norm.sv lth_
 	checkers/lth_window_sum_checker.sv checkers/lth_stage1_checker.sv) \
 	$(ROOT)/dv/unit/stage1/tb_stage1.sv
 
-VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal \
+VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
 	--x-initial unique --x-assign unique --top-module tb_stage1 -j $(JOBS) $(COVERAGE_FLAGS)
 
 .PHONY: test clean

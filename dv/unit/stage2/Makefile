@@ -36,7 +36,7 @@ PARAMS_slicer_square := --top-module tb_slicer -GHAS_CROSS=0
 
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) \
 	--x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style $(COVERAGE_FLAGS)
+	-Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style $(COVERAGE_FLAGS)
 
 .PHONY: test build clean
 

@@ -20,7 +20,7 @@ params_l128 := -GLANES=128 -GHAS_TRACKER=1
 params_l8_no_tracker := -GLANES=8 -GHAS_TRACKER=0
 params_l128_no_tracker := -GLANES=128 -GHAS_TRACKER=0
 
-VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal \
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
 	--x-initial unique --x-assign unique \
 	--top-module lth_freq_tracker_tb -j $(JOBS) $(COVERAGE_FLAGS)
 

@@ -16,7 +16,7 @@ SOURCES := $(ROOT)/rtl/lth_pkg.sv \
 	$(ROOT)/rtl/checkers/lth_unwrap_checker.sv \
 	$(CURDIR)/tb_unwrap.sv
 
-VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+VERILATOR_FLAGS := --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style \
 	--x-initial unique --x-assign unique -j 2 --top-module tb_unwrap $(COVERAGE_FLAGS)
 
 .PHONY: test clean

@@ -16,7 +16,7 @@ SOURCES := $(ROOT)/rtl/lth_window_sum.sv \
 	$(ROOT)/rtl/checkers/lth_window_sum_checker.sv \
 	$(ROOT)/dv/unit/window_sum/tb_window_sum.sv
 
-VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal \
+VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
 	--x-initial unique --x-assign unique --top-module tb_window_sum -j $(JOBS) $(COVERAGE_FLAGS)
 
 .PHONY: test clean
