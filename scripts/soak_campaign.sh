@@ -13,6 +13,7 @@ repo=$(cd "$(dirname "$0")/.." && pwd)
 logs=$build/soak_logs
 summary=$logs/summary.$first-$last.txt
 mkdir -p "$logs"
+campaign_start=$SECONDS
 
 # builds
 for v in ${variants//,/ }; do
@@ -23,22 +24,31 @@ for v in ${variants//,/ }; do
   fi
 done
 
-# A run passes only with its own PASS line and no assertion failure. A crash,
-# a time-out or a missing line is a failure. With a raised
-# +verilator+error+limit a run goes on after an assertion, so that its data
-# checks still count, and the assertion is listed beside the verdict.
+# A run passes only with its own PASS line, its soak totals, a zero exit
+# status and no assertion failure or other error. A crash, a time-out or a
+# missing line is a failure. With a raised +verilator+error+limit a run goes
+# on after an assertion, so that its data checks still count, and the
+# assertion is listed beside the verdict.
 run_one() {
   local v=$1 seed=$2
   local log=$logs/$v.soak.$seed.log
   local start=$SECONDS
-  local verdict=PASS first asserts
+  local verdict=PASS status note errors totals
   timeout 900 "$build/tb/$v/Vlth_tb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +TEST=soak +SEED="$seed" ${PLUSARGS:-} >"$log" 2>&1
+  status=$?
   grep -q "^TEST soak seed $seed: PASS" "$log" || verdict=FAIL
-  asserts=$(grep -c "Assertion failed" "$log")
-  [ "$asserts" -eq 0 ] || verdict=FAIL
-  first=$(grep -m1 "^FAIL\|%Error\|Assertion" "$log" | cut -c1-200)
-  echo "$v soak $seed $verdict $((SECONDS - start)) s, $asserts assertion failures: $first"
+  [ "$status" -eq 0 ] || verdict=FAIL
+  errors=$(grep -c "%Error\|%Fatal\|Assertion failed" "$log")
+  [ "$errors" -eq 0 ] || verdict=FAIL
+
+  # beats driven and commits taken, from the test's own totals line
+  totals=$(sed -n 's/^soak: \([0-9]*\) beats, .* \([0-9]*\) commits taken, \([0-9]*\) resets, \([0-9]*\) slips, .* \([0-9]*\) counter reads, .*/\1 beats \2 commits \3 resets \4 slips \5 reads/p' "$log")
+  [ -n "$totals" ] || { verdict=FAIL; totals="no totals"; }
+
+  note=$(grep -m1 "^FAIL\|%Error\|%Fatal\|Assertion" "$log" | cut -c1-200)
+  [ "$status" -ne 124 ] || note="timeout after 900 s; $note"
+  echo "$v soak $seed $verdict $((SECONDS - start)) s, exit $status, $errors errors, $totals: $note"
 }
 export -f run_one
 export build logs
@@ -49,7 +59,23 @@ for seed in $(seq "$first" "$last"); do
   done
 done | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"' | tee "$summary"
 
-passed=$(grep -c " PASS " "$summary")
-failed=$(grep -c " FAIL " "$summary")
-echo "soak: $passed passed, $failed failed"
-test "$failed" -eq 0
+# Every planned run must have its verdict line
+planned=$(($(wc -w <<<"${variants//,/ }") * (last - first + 1)))
+passed=$(grep -c "^[^ ]* soak [0-9]* PASS " "$summary")
+failed=$(grep -c "^[^ ]* soak [0-9]* FAIL " "$summary")
+missing=$((planned - passed - failed))
+[ "$missing" -ge 0 ] || missing=0
+awk '$4 == "PASS" || $4 == "FAIL" {
+       for (i = 5; i < NF; i++) {
+         if ($i ~ /:$/) break
+         if ($(i + 1) == "beats") beats += $i
+         if ($(i + 1) == "commits") commits += $i
+         if ($(i + 1) == "resets") resets += $i
+         if ($(i + 1) == "slips") slips += $i
+         if ($(i + 1) == "reads:") reads += $i
+       }
+     }
+     END { printf "soak totals: %d beats, %d commits taken, %d resets, %d slips, %d counter reads\n",
+           beats, commits, resets, slips, reads }' "$summary"
+echo "soak: $planned planned, $passed passed, $failed failed, $missing missing, $((SECONDS - campaign_start)) s"
+test "$failed" -eq 0 && test "$missing" -eq 0 && test "$passed" -eq "$planned"
