@@ -3,6 +3,7 @@
 # Usage: scripts/soak_campaign.sh BUILD_DIR FIRST_SEED LAST_SEED [JOBS] [VARIANTS]
 # VARIANTS is a comma-separated list, by default l16,l4_noml,l4_nocross,l4_notrk.
 # Extra run options go in PLUSARGS, for example PLUSARGS=+SOAK_BEATS=6000.
+# STOP_AT, a time that date -d reads, stops new runs from starting after it.
 set -uo pipefail
 build=$(realpath -m "${1:?build folder}")
 first=${2:?first seed}
@@ -14,6 +15,7 @@ logs=$build/soak_logs
 summary=$logs/summary.$first-$last.txt
 mkdir -p "$logs"
 campaign_start=$SECONDS
+stop_at=$(date -d "${STOP_AT:-2100-01-01}" +%s) || exit 1
 
 # builds
 for v in ${variants//,/ }; do
@@ -34,6 +36,10 @@ run_one() {
   local log=$logs/$v.soak.$seed.log
   local start=$SECONDS
   local verdict=PASS status note errors totals
+  if [ "$(date +%s)" -ge "$stop_at" ]; then
+    echo "$v soak $seed NOT-RUN after the stop time"
+    return 0
+  fi
   timeout 900 "$build/tb/$v/Vlth_tb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +TEST=soak +SEED="$seed" ${PLUSARGS:-} >"$log" 2>&1
   status=$?
@@ -51,7 +57,7 @@ run_one() {
   echo "$v soak $seed $verdict $((SECONDS - start)) s, exit $status, $errors errors, $totals: $note"
 }
 export -f run_one
-export build logs
+export build logs stop_at
 
 for seed in $(seq "$first" "$last"); do
   for v in ${variants//,/ }; do
@@ -63,7 +69,8 @@ done | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"' | tee "$summary"
 planned=$(($(wc -w <<<"${variants//,/ }") * (last - first + 1)))
 passed=$(grep -c "^[^ ]* soak [0-9]* PASS " "$summary")
 failed=$(grep -c "^[^ ]* soak [0-9]* FAIL " "$summary")
-missing=$((planned - passed - failed))
+not_run=$(grep -c "^[^ ]* soak [0-9]* NOT-RUN " "$summary")
+missing=$((planned - passed - failed - not_run))
 [ "$missing" -ge 0 ] || missing=0
 awk '$4 == "PASS" || $4 == "FAIL" {
        for (i = 5; i < NF; i++) {
@@ -77,5 +84,6 @@ awk '$4 == "PASS" || $4 == "FAIL" {
      }
      END { printf "soak totals: %d beats, %d commits taken, %d resets, %d slips, %d counter reads\n",
            beats, commits, resets, slips, reads }' "$summary"
-echo "soak: $planned planned, $passed passed, $failed failed, $missing missing, $((SECONDS - campaign_start)) s"
-test "$failed" -eq 0 && test "$missing" -eq 0 && test "$passed" -eq "$planned"
+echo "soak: $planned planned, $passed passed, $failed failed, $not_run not run, $missing missing," \
+  "$((SECONDS - campaign_start)) s"
+test "$passed" -eq "$planned"
