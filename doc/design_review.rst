@@ -212,9 +212,8 @@ formal document.
        index, and the NCO base would step by 16 W a beat instead of 12 W.
      - low
      - The top stops elaboration with an error unless ``LANES`` is a power
-       of two from 4 to 128. Verilator reports that error as a warning, so
-       it stops the Verilator and slang runs of ``make lint``, but not a
-       testbench build (see D2).
+       of two from 4 to 128. It stops ``make lint`` and, since D2, every
+       testbench build.
      - Verilator lint with the flags and checkers of ``make lint`` fails on
        the check at ``LANES = 2`` and ``12``, and is clean at 4, 8, 16, 32
        and 64 in all four builds. ``make lint`` itself runs at the default
@@ -228,7 +227,8 @@ formal document.
        ``LANES = 2`` with the top-level testbench's warning flags printed
        the D1 message and finished with status 0.
      - low
-     - None yet. With ``-Werror-USERERROR -Werror-USERFATAL`` added to the
-       same lint-only run, Verilator stopped on the D1 check with status 1,
-       so these two options in the testbench flags would close the gap.
-     - Not covered, listed in the known issues of the README.
+     - The testbench Makefiles of ``dv/tb`` and ``dv/unit`` add
+       ``-Werror-USERERROR -Werror-USERFATAL`` after ``-Wno-fatal``.
+     - A top-level testbench build at ``LANES = 12`` stops with
+       ``%Error-USERERROR`` on the D1 check and status 2 from make. The
+       legal builds still build and pass in ``make test``.
