@@ -77,7 +77,7 @@ be on the path.
 | `make synth` | Synthesis on ASAP7 and timing at the slow corner, 480 MHz, of the jobs in `syn/synth_jobs.txt` (not in CI; of the four top-level jobs only the default build has finished, see known issues) |
 | `make synth-lane` | One-lane synthesis and timing of the datapath blocks (not in CI) |
 | `make pnr` | Layout of the units with the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, checked by `scripts/pnr_check.py` (not in CI; see the layout table and the known issues) |
-| `make gate` | Flattened ASAP7 netlist of the default build at `LANES = 4`, the top-level test `mods` on it in Verilator, and a reset check from X in Icarus with the platform's cell models (not in CI; about an hour, most of it synthesis) |
+| `make gate` | Flattened ASAP7 netlist of the default build at `LANES = 4`, a check of each flop type's liberty function against the platform's model, the top-level test `mods` on the netlist in Verilator, and a reset check from X in Icarus with the platform's cell models (not in CI; about an hour, most of it synthesis) |
 
 ## Measured results
 
@@ -146,16 +146,15 @@ longest windows, and N1 = 17 for 16QAM, as the Link settings of the
 specification give them.
 
 One-lane timing on ASAP7, slow corner, 480 MHz (2,083 ps), synthesis netlist
-without placement (`make synth-lane`, measured on an earlier revision, before the three
-CORDICs shared their stage registers, and not run again since):
+without placement (`make synth-lane`, run on this revision's RTL):
 
 | Block | Cells | Worst slack (ps) |
 | --- | --- | --- |
-| Stage-1 polar CORDIC | 5,122 | 404.9 |
-| Stage-1 arg CORDIC | 6,359 | 472.3 |
-| Stage-2 NCO rotation, both polarizations | 17,644 | 980.3 |
-| Stage-2 rotation by theta1 | 6,952 | 186.4 |
-| Paired CORDIC | 14,856 | 226.5 |
+| Stage-1 polar CORDIC | 4,948 | 404.3 |
+| Stage-1 arg CORDIC | 6,225 | 444.7 |
+| Stage-2 NCO rotation, both polarizations | 17,597 | 1,004.8 |
+| Stage-2 rotation by theta1 | 7,125 | 178.2 |
+| Paired CORDIC | 14,947 | 351.4 |
 | Slicer with cross corners | 1,810 | 474.3 |
 | Normalization | 1,065 | 1,017.5 |
 | Stage-2 window sum, one component, 128 lanes | 314,977 | 267.6 |
