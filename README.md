@@ -71,7 +71,7 @@ be on the path.
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the four shipped builds at `LANES = 128`, with the checkers bound; waivers in `rtl/lint/waivers.vlt` and the Makefile carry their reasons |
 | `make elab` | Yosys elaboration of the four builds at `LANES = 16`, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | Model self-test, unit testbenches, and the top-level and performance tests at `LANES = 16`, `4` and `128` in all four builds; the top-level and performance tests of a build share one binary, and the `LANES = 128` builds verilate each per-lane block once (`dv/tb/hier.vlt`) |
-| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover groups, merged over the unit and top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, exclusions in `dv/coverage/exclusions.txt`) |
+| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover groups, merged over the unit tests and the top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, exclusions in `dv/coverage/exclusions.txt`) |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst`, every proof and task side by side |
 | `make mutants` | The 30 planted faults of `dv/mutants/mutants.tsv` against their tests, and the proof behind the one waived row |
 | `make synth` | Synthesis on ASAP7 and timing at the slow corner, 480 MHz, of the jobs in `syn/synth_jobs.txt` (not in CI; of the four top-level jobs only the default build has finished, see known issues) |
@@ -110,7 +110,7 @@ Verilator instruments blocks of statements and the arms of `if` and `?:`, but
 not continuous assignments, so the coverage counts only the lines inside
 procedural blocks and functions.
 
-The lock detector's block average was measured by the model self-test at
+The lock detector's block average was measured by the model self-test (`make test`) at
 `LANES = 128` with the loop closed at zero offset, 32 blocks per operating
 point. Its standard deviation is 5,249, 1,909, 1,318 and 392 for 16, 32, 64 and
 128QAM at their operating points, and the largest block average is 12,914,
@@ -217,24 +217,26 @@ The layout of the ingress (`ingress`) was in detailed routing when this revision
 ## Known issues
 
 Failing tests stay in the suite and are listed in
-`dv/tests/known_failures.txt`, so that they do not fail CI.
+`dv/tests/known_failures.txt`, so that they do not fail CI. A listed test that
+passes, or a listed bin that is hit, fails the run until its line is removed.
 
 | Issue | Reason or best figure |
 | --- | --- |
-| The build without the ML stage misses the 1-LSB invariant | `const_phase_noml_*` at `LANES = 128`: worst 538, 7, 10 and 12 LSB against the sample phase for 16, 32, 64 and 128QAM (rms against the applied angle 99.6, 2.8, 2.2 and 4.5 LSB). 16QAM loads the fourth-harmonic table, whose middle ring biases stage 1 alone; with the mean-to-variance table the C++ model gave 8 LSB, but that table raised the stage-1 cycle-slip rate of the default build at N1 = 17. The other formats keep only the diagonal rings, so stage 1 sees the rounding of those few points, and its 10-bit term angle steps in 4 output LSBs |
+| The build without the ML stage misses the 1-LSB invariant | `const_phase_noml_*` at `LANES = 128`: worst 538, 7, 10 and 12 LSB against the sample phase for 16, 32, 64 and 128QAM (rms against the applied angle 99.6, 2.8, 2.2 and 4.5 LSB). 16QAM loads the fourth-harmonic table, whose middle ring biases stage 1 alone; with the mean-to-variance table a run of the C++ model outside the make targets gave 8 LSB, but that table raised the stage-1 cycle-slip rate of the default build at N1 = 17. The other formats keep only the diagonal rings, so stage 1 sees the rounding of those few points, and its 10-bit term angle steps in 4 output LSBs |
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/tests/known_failures.txt` |
 | Two branches of `lth_cordic_rotate.sv` count as uncovered | the `if` arms that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return` |
 | Full-size synthesis and the reduced builds (`make synth`) | the whole block at 128 lanes is several million cells and does not fit one Yosys run in this machine's memory, so the top is synthesized at `LANES = 4`. Only `cpr_default_4` finished (+303.3 ps). Each top job holds about 3.5 GB in Yosys and took 1 hour 47 minutes on the loaded machine; two at once passed 8 GB, so `cpr_no_cross_4` was stopped during ABC, `cpr_no_ml_4` was stopped to free memory for CI, and `cpr_no_tracker_4` and the 128-lane window sums were not run |
-| Synthesis slack varies between runs of the same RTL | the slip corrector's stage-46 phase sum measured -209.1 ps and +186.3 ps in two runs of the old RTL. With `base + lane * W` registered from the cycle-44 NCO words it measured +390.1 ps in one run of `slip_4`, and +448.7 ps inside `cpr_default_4` on the old RTL, so one run per change is thin evidence |
+| Synthesis slack varies between runs of the same RTL (`make synth`) | the slip corrector's stage-46 phase sum measured -209.1 ps and +186.3 ps in two runs of the old RTL. With `base + lane * W` registered from the cycle-44 NCO words it measured +390.1 ps in one run of `slip_4`, and +448.7 ps inside `cpr_default_4` on the old RTL, so one run per change is thin evidence |
 | Layout (`make pnr`) | 11 of 13 layouts pass at both corners, every net routed and no DRC violation. Not finished: `ingress` (in detailed routing at the commit), and `slip` (stopped during placement for memory). An earlier detailed route of `nco_rotate` was killed by the kernel for memory (5.4 GB) while CI, the gate run and two other routes were running, and passed when run again. Because not every layout has finished, release 1.0 is not named yet |
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
-| Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`), and each of the 40 gate functions used is proved equal to the platform's Verilog model by Yosys first. Flop functions are taken from the liberty file without such a proof. The reset check in Icarus uses the unmodified models |
-| Lock indication at narrow `LANES` | the reset `LOCK_THR` is derived for `LANES = 128`; a given offset gives a block average in proportion to `LANES`, so at `LANES = 16` the threshold stands for about 55 MHz and `LOCK` can rise before a slow loop has pulled in |
+| Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`). Yosys proves each of the 40 gate functions used equal to the platform's Verilog model first. Each flop type used is simulated beside the platform's model in Icarus through every change of one input from every state the model reaches, and then replayed in Verilator against the model's trace (`scripts/gate_flop_check.sh`). That check uses 0 and 1 only, with no X or Z input, no simultaneous input changes, no timing checks and no start from X. The reset check in Icarus uses the unmodified models |
+| Lock indication at narrow `LANES` | the reset `LOCK_THR` fits `LANES = 128` only. The specification's section Link settings has software set `1875 * LANES / 8` (937 at 4 lanes, 3,750 at 16), which `trk_lock_thr` checks at 16 and 4 lanes against held offsets. Lock under phase noise at narrow `LANES` is not tested; scaled from the 128-lane figures (not measured), the 16QAM block average at `LANES = 4` has a standard deviation about as large as the scaled threshold, so `LOCK` will drop in many blocks there. `trk_lock80` still uses the reset value at `LANES = 16` |
 | CI takes longer than its half-hour aim | `.ci/run` on a clean clone with an empty HOME took 54 minutes on 8 cores, with layouts running beside it at low priority; the landing before took 62 minutes. The four `LANES = 128` testbench builds take 17 to 27 minutes each and set the pace. Coverage and the proofs now run side by side (7 minutes together) |
-| Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the tests start 0.1% beyond the specified range |
+| Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the `LANES = 16` tests start 0.1% beyond the specified range, and the `LANES = 4` tests at 27,307 |
+| Windows one symbol longer than the operating points | the reference documents give N1 = 16, 60, 50 and 220, and a centered window must be odd, so the specification's Link settings and the tests use 17, 61, 51 and 221 |
+| Latency across gaps | with continuous input every beat leaves 54 cycles after it entered, but the last two beats before a gap in `in_valid` wait for the gap to end, because both windows are centered and need the symbols after them |
 | The m22 waiver is proved by SymbiYosys, not eqy | eqy did not finish within five minutes, and matches state by name, so the equality of the two valid copies that makes m22 equivalent cannot be seen by its partitions |
-| Tracker pull-in at `LANES = 4` is not tested | with the gains of `trk_pullin_pos` the loop moves 4 times less per beat than at `LANES = 16`, and a probe at `LANES = 4` ended 1,600 beats with W at 29,130 against 27,340, so the test is run at `LANES = 16` only |
+| Tracker pull-in tests at `LANES = 4` need the scaled gains | pull-in at four lanes runs as `trk_scaled_pos` and `trk_scaled_neg` with the specification's rule (`KI = 8`, `KP = 0`, 6,400 beats, from +/-27,307). `trk_pullin_pos` and `_neg` run at `LANES = 16` only, because their gains become `KI = 6`, `KP = 3` at four lanes, where the proportional path passes the noisy slope of 4 symbols into W (W at 28,704, 24,678 and -25,565 after 1,600 beats for seeds 61, 12 and 13, `make -C dv/tb run VARIANT=l4_noml`) |
 | One serial slip vote for the proof and the checker | `slip_vote_formal.sv` and `lth_slip_scan_checker.sv` now share `lth_slip_vote_serial.sv`, so a fault in that reference would no longer show as a disagreement between two copies |
-| Known-failure list | a listed failure that starts to pass is not reported, so a stale line can stay in `dv/tests/known_failures.txt` |
+| Known-failure list | only the top-level, full-width and performance suites and the cover bins can be listed, because a line must name a case in `dv/tests/cases`; a failing unit or model test cannot be listed and fails CI |
 | The tracker copy proof has no simulation form | `copies_tracker` compares two trackers side by side; in simulation only the marked preload is asserted |
-| Elaboration checks do not stop a testbench build | Verilator 5.052 reports `$error` and `$fatal` during elaboration as warnings, and the testbenches build with `-Wno-fatal`, so the `LANES` check of the top and the schedule and stage-count checks of stage 2 and the CORDICs stop only a Verilator lint run without `-Wno-fatal` and slang, as in `make lint` (design review row D2) |
