@@ -131,15 +131,16 @@ Targets of the requirements, default build at `LANES = 128`, measured by the
 | Noiseless constant phase within 1 LSB of the sample phase | `const_phase_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 1 LSB; against the applied angle worst 4, 3, 3, 1 LSB | pass |
 | same, build without the ML stage | `const_phase_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 538, 7, 10, 12 LSB | miss |
 
-A campaign of the `soak` test outside CI ran seeds 1 to 75 on each of the
-four `l16` and `l4` builds (300 runs, 3.18 million beats, 16,814 commits,
-320 resets in mid-traffic and 10,625 slips, `scripts/soak_campaign.sh`). Every
-beat and register read matched the model. In the two `LANES = 4` builds with
-the ML stage every run failed on the window sum's range assertion (the runs
-went on past it and every beat still matched), because the stage-2 banks
-reset to an N2 above the limit of 4 lanes. The banks now reset to the clamped
-N2, and the `reset` and `soak` tests of those builds
-pass in `make test`; the campaign was not repeated after that change.
+A campaign of the `soak` test outside CI ran seeds 1 to 150 on each of the
+four `l16` and `l4` builds (600 runs, 6.36 million beats, 33,493 commits, 632
+resets in mid-traffic, 21,163 slips and 98,622 counter reads,
+`scripts/soak_campaign.sh`) on this revision's RTL apart from the elaboration
+check of `LANES`. Every run passed with no assertion failure, and every beat
+and register read matched the model. An earlier campaign on seeds 1 to 75
+failed every run of the two `LANES = 4` builds with the ML stage on the window
+sum's range assertion, because the stage-2 banks reset to an N2 above the
+limit of 4 lanes. The banks now reset to the clamped N2, and the same seeds
+drive the same traffic through the changed RTL without a failure.
 
 Zero-linewidth tests use N1 = 255 and N2 = 63 for 32, 64 and 128QAM, the
 longest windows, and N1 = 17 for 16QAM, as the Link settings of the
