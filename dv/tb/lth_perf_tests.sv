@@ -29,6 +29,11 @@ class lth_perf_tests extends lth_tests;
 
   string perf_name;
   string figure_dir;
+  string figure_tag;
+
+  // Test names
+  string kinds[3] = '{"ber_", "evm_", "const_phase_"};
+  int slip_spacings[3] = '{16, 64, 256};
 
   // Operating point of the modulation under test
   real point_snr_db;
@@ -317,7 +322,7 @@ class lth_perf_tests extends lth_tests;
 
     // The BER of the square grids goes to the erfc check
     if (modulation == 0 || modulation == 2) begin
-      fd = $fopen({figure_dir, "/zero_lw_", mod_name(modulation), ".txt"}, "w");
+      fd = $fopen({figure_dir, "/zero_lw_", figure_tag, mod_name(modulation), ".txt"}, "w");
       if (fd == 0) miss("cannot write the BER figure file");
       $fdisplay(fd, "modulation %0d", 1 << lth_mapper::bits_per_symbol(modulation));
       $fdisplay(fd, "snr_db %0.4f", point_snr_db);
@@ -633,31 +638,60 @@ class lth_perf_tests extends lth_tests;
   endtask
 
   //--------------------------------------------------------------------------
+  // A build's own tests carry its tag in their names, the default build's none
+  function automatic string build_tag();
+    if (!HAS_ML) return "noml_";
+    if (!HAS_CROSS) return "nocross_";
+    if (!HAS_TRACKER) return "notrk_";
+    return "";
+  endfunction
+
   task automatic run_perf(string name, output bit known);
+    string tags[4] = '{"", "noml_", "nocross_", "notrk_"};
+    string kind;
+    string tag;
     int modulation;
+    int pilot_spacing;
     perf_name = name;
     if (!$value$plusargs("FIGURE_DIR=%s", figure_dir)) figure_dir = ".";
-    known = 1;
+    kind = "";
     modulation = -1;
-    for (int m = 0; m < 4; m++) begin
-      if (name == {"ber_", mod_name(m)} || name == {"evm_", mod_name(m)} ||
-          name == {"const_phase_", mod_name(m)} || name == {"const_phase_noml_", mod_name(m)})
-        modulation = m;
+    pilot_spacing = 0;
+    foreach (tags[t]) begin
+      for (int m = 0; m < 4; m++) begin
+        foreach (kinds[k]) begin
+          if (name == {kinds[k], tags[t], mod_name(m)}) begin
+            kind = kinds[k];
+            tag = tags[t];
+            modulation = m;
+          end
+        end
+      end
+      foreach (slip_spacings[s]) begin
+        if (name == {"slips_", tags[t], $sformatf("%0d", slip_spacings[s])}) begin
+          kind = "slips_";
+          tag = tags[t];
+          pilot_spacing = slip_spacings[s];
+        end
+      end
     end
-    if ((modulation == 1 || modulation == 3) && !HAS_CROSS) miss("needs a build with HAS_CROSS");
-    if (name.substr(0, 3) == "ber_" && modulation >= 0) test_ber(modulation, 512);
-    else if (name.substr(0, 3) == "evm_" && modulation >= 0)
-      test_evm(modulation, (modulation == 0 || modulation == 2) ? 2048 : 512);
-    else if (name == {"const_phase_", mod_name(modulation)}) begin
-      if (!HAS_ML) miss("needs the default build");
-      test_const_phase(modulation);
-    end else if (name == {"const_phase_noml_", mod_name(modulation)}) begin
-      if (HAS_ML) miss("needs the build without HAS_ML");
-      test_const_phase(modulation);
-    end else if (name == "slips_16") test_slips(16, 200);
-    else if (name == "slips_64") test_slips(64, 200);
-    else if (name == "slips_256") test_slips(256, 200);
-    else known = 0;
+    known = kind != "";
+    if (!known) return;
+
+    figure_tag = tag;
+    if (tag != build_tag()) begin
+      miss(tag == "" ? "needs the default build" : {"needs the build ", tag.substr(0, tag.len() - 2)});
+      return;
+    end
+    if ((modulation == 1 || modulation == 3) && !HAS_CROSS) begin
+      miss("needs a build with HAS_CROSS");
+      return;
+    end
+
+    if (kind == "ber_") test_ber(modulation, 512);
+    else if (kind == "evm_") test_evm(modulation, (modulation == 0 || modulation == 2) ? 2048 : 512);
+    else if (kind == "const_phase_") test_const_phase(modulation);
+    else test_slips(pilot_spacing, 200);
   endtask
 
 endclass
