@@ -14,18 +14,25 @@ LOG_DIR ?= $(BUILD_DIR)/logs
 TB_BUILD_ROOT ?= $(BUILD_DIR)
 variant_default := l128
 variant_noml := l128_noml
+variant_nocross := l128_nocross
+variant_notrk := l128_notrk
 
 sim = $(TB_BUILD_ROOT)/$(variant_$(1))/Vlth_tb_top
 
 perf-build:
-	$(MAKE) -C $(TB_DIR) build VARIANT=$(variant_default) BUILD_ROOT=$(TB_BUILD_ROOT) BUILD_DIR=$(TB_BUILD_ROOT)/$(variant_default) JOBS=$(JOBS)
-	$(MAKE) -C $(TB_DIR) build VARIANT=$(variant_noml) BUILD_ROOT=$(TB_BUILD_ROOT) BUILD_DIR=$(TB_BUILD_ROOT)/$(variant_noml) JOBS=$(JOBS)
+	for b in $(BUILDS); do \
+		case $$b in default) v=$(variant_default);; noml) v=$(variant_noml);; \
+			nocross) v=$(variant_nocross);; notrk) v=$(variant_notrk);; *) echo "unknown build $$b"; exit 1;; esac; \
+		$(MAKE) -C $(TB_DIR) build VARIANT=$$v BUILD_ROOT=$(TB_BUILD_ROOT) BUILD_DIR=$(TB_BUILD_ROOT)/$$v \
+			JOBS=$(JOBS) || exit 1; \
+	done
 
 # One line per test in the case list: build, test, seed. The erfc checks
-# read the figure file that their EVM run wrote, so they go with the default
-# build. BUILDS picks some builds of the list. TESTS and EXCLUDE, extended
-# regular expressions, pick tests by name and leave some out, so that one
-# pattern can split the list in two. An erfc check needs its EVM run in the
+# read the figure file that their EVM run wrote, so they go with the build
+# named after the colon of their first column (erfc:notrk), or with the
+# default build. BUILDS picks some builds of the list. TESTS and EXCLUDE,
+# extended regular expressions, pick tests by name and leave some out, so that
+# one pattern can split the list in two. An erfc check needs its EVM run in the
 # same pick. REUSE=1 runs the binaries as they stand, which saves the long
 # LANES=128 compiles while iterating, and PREBUILT=1 runs them only if they are
 # up to date and fails them otherwise.
@@ -38,11 +45,13 @@ PREBUILT ?= 0
 perf:
 	@mkdir -p $(LOG_DIR)
 	@rm -f $(LOG_DIR)/*.log $(LOG_DIR)/*.txt
-	@builds=$$(grep -v '^\s*#' $(CASES) | awk 'NF && $$1 != "erfc" {print $$1}' | sort -u); \
+	@builds=$$(grep -v '^\s*#' $(CASES) | awk 'NF && $$1 !~ /^erfc/ {print $$1}' | sort -u); \
 	builds=$$(for b in $$builds; do case " $(BUILDS) " in *" $$b "*) echo $$b;; esac; done); \
+	builds=$$(echo $$builds); \
 	[ -n "$$builds" ] || { echo "FAIL no case of $(BUILDS) in $(CASES)"; echo "perf: 0 passed, 1 failed"; exit 1; }; \
 	for b in $$builds; do \
-		case $$b in default) v=$(variant_default);; noml) v=$(variant_noml);; *) v=unknown;; esac; \
+		case $$b in default) v=$(variant_default);; noml) v=$(variant_noml);; \
+			nocross) v=$(variant_nocross);; notrk) v=$(variant_notrk);; *) v=unknown;; esac; \
 		sim=$(TB_BUILD_ROOT)/$$v/Vlth_tb_top; \
 		if [ "$(REUSE)" = 1 ] && [ -x $$sim ]; then continue; fi; \
 		if [ "$(PREBUILT)" = 1 ]; then \
@@ -54,13 +63,14 @@ perf:
 		fi; \
 	done; \
 	grep -v '^\s*#' $(CASES) | awk 'NF' | while read b t s; do \
-		case "$$b" in erfc) b_run=default;; *) b_run=$$b;; esac; \
+		case "$$b" in erfc) b_run=default;; erfc:*) b_run=$${b#erfc:};; *) b_run=$$b;; esac; \
 		case " $$builds " in *" $$b_run "*) ;; *) continue;; esac; \
 		echo "$$t" | grep -qE '$(TESTS)' || continue; \
 		if [ -n '$(EXCLUDE)' ] && echo "$$t" | grep -qE '$(EXCLUDE)'; then continue; fi; \
 		log=$(LOG_DIR)/$$t.log; \
-		case $$b in default) sim=$(call sim,default);; noml) sim=$(call sim,noml);; *) sim=;; esac; \
-		if [ "$$b" = erfc ]; then \
+		case $$b in default) sim=$(call sim,default);; noml) sim=$(call sim,noml);; \
+			nocross) sim=$(call sim,nocross);; notrk) sim=$(call sim,notrk);; *) sim=;; esac; \
+		if [ "$${b%%:*}" = erfc ]; then \
 			$(PYTHON) $(REPO_DIR)/scripts/erfc_theory.py --name $$t $(LOG_DIR)/$$s > $$log 2>&1; \
 			status=$$?; \
 		elif [ -f $(LOG_DIR)/build_failed.$$b ] || [ -z "$$sim" ]; then \
@@ -72,7 +82,7 @@ perf:
 		fi; \
 		grep -E "^FIGURE $$t " $$log; \
 		if [ $$status -eq 0 ] && grep -q "^PASS $$t\$$" $$log \
-			&& { [ "$$b" = erfc ] || grep -q "^TEST $$t seed $$s: PASS" $$log; }; then \
+			&& { [ "$${b%%:*}" = erfc ] || grep -q "^TEST $$t seed $$s: PASS" $$log; }; then \
 			echo "PASS $$t"; \
 		else \
 			reason=$$(grep -m1 -E "^FAIL $$t " $$log | cut -d' ' -f3-); \
