@@ -131,6 +131,25 @@ Targets of the requirements, default build at `LANES = 128`, measured by the
 | Noiseless constant phase within 1 LSB of the sample phase | `const_phase_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 1 LSB; against the applied angle worst 4, 3, 3, 1 LSB | pass |
 | same, build without the ML stage | `const_phase_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 538, 7, 10, 12 LSB | miss |
 
+The same targets in the three reduced builds at `LANES = 128` (same suite).
+The build without cross slicing cannot be set to 32 or 128QAM, so only its
+square formats are measured:
+
+| Target | Build | Tests | Measured | Verdict |
+| --- | --- | --- | --- | --- |
+| BER within 10% or 20 errors of the real-arithmetic model | no cross | `ber_nocross_16qam`, `_64qam` | 110 against 110, 142 against 145 | pass |
+| same | no tracker | `ber_notrk_16qam`, `_32qam`, `_64qam`, `_128qam` | 102/100, 249/240, 142/137, 371/385 | pass |
+| same, against the real-arithmetic receiver without stage 2 | no ML | `ber_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | 265/269, 534/532, 341/326, 1,751/1,768 | pass |
+| Output SNR from EVM within 0.1 dB, zero linewidth | no cross | `evm_nocross_16qam`, `_64qam` | +0.036, +0.021 dB | pass |
+| same | no tracker | `evm_notrk_16qam`, `_32qam`, `_64qam`, `_128qam` | +0.027, +0.029, +0.026, -0.014 dB | pass |
+| same | no ML | `evm_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | -0.497, -0.101, -0.046, -1.205 dB | miss for 16, 32 and 128QAM |
+| Zero-linewidth BER against erfc theory (99.9% interval) | no cross | `erfc_nocross_16qam`, `_64qam` | 171 (115 to 197), 252 (177 to 276) | pass |
+| same | no tracker | `erfc_notrk_16qam`, `_64qam` | 146, 254 | pass |
+| same | no ML | `erfc_noml_16qam`, `_64qam` | 704 (115 to 197), 228 | miss for 16QAM |
+| 95% of 200 slips corrected within four pilot periods | no cross, no tracker, no ML | `slips_nocross_*`, `slips_notrk_*`, `slips_noml_*` | 100% in each, worst 31, 127 and 510 or 511 symbols | pass |
+| Noiseless constant phase within 1 LSB of the sample phase | no cross | `const_phase_nocross_16qam`, `_64qam` | worst 1 LSB | pass |
+| same | no tracker | `const_phase_notrk_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 1 LSB | pass |
+
 A campaign of the `soak` test outside CI ran seeds 1 to 150 on each of the
 four `l16` and `l4` builds (600 runs, 6.36 million beats, 33,493 commits, 632
 resets in mid-traffic, 21,163 slips and 98,622 counter reads,
@@ -223,7 +242,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 
 | Issue | Reason or best figure |
 | --- | --- |
-| The build without the ML stage misses the 1-LSB invariant | `const_phase_noml_*` at `LANES = 128`: worst 538, 7, 10 and 12 LSB against the sample phase for 16, 32, 64 and 128QAM (rms against the applied angle 99.6, 2.8, 2.2 and 4.5 LSB). 16QAM loads the fourth-harmonic table, whose middle ring biases stage 1 alone; with the mean-to-variance table a run of the C++ model outside the make targets gave 8 LSB, but that table raised the stage-1 cycle-slip rate of the default build at N1 = 17. The other formats keep only the diagonal rings, so stage 1 sees the rounding of those few points, and its 10-bit term angle steps in 4 output LSBs |
+| The build without the ML stage misses the 1-LSB invariant, the EVM target for 16, 32 and 128QAM and the erfc check for 16QAM | `const_phase_noml_*` at `LANES = 128`: worst 538, 7, 10 and 12 LSB against the sample phase for 16, 32, 64 and 128QAM (rms against the applied angle 99.6, 2.8, 2.2 and 4.5 LSB). 16QAM loads the fourth-harmonic table, whose middle ring biases stage 1 alone; with the mean-to-variance table a run of the C++ model outside the make targets gave 8 LSB, but that table raised the stage-1 cycle-slip rate of the default build at N1 = 17. The other formats keep only the diagonal rings, so stage 1 sees the rounding of those few points, and its 10-bit term angle steps in 4 output LSBs. The same phase error costs output SNR at zero linewidth: `evm_noml_*` measured -0.497, -0.101, -0.046 and -1.205 dB against the 0.1 dB target, and `erfc_noml_16qam` 704 errors against the interval 115 to 197. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/tests/known_failures.txt` |
 | Two branches of `lth_cordic_rotate.sv` count as uncovered | the `if` arms that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return` |
 | Full-size synthesis and the reduced builds (`make synth`) | the whole block at 128 lanes is several million cells and does not fit one Yosys run in this machine's memory, so the top is synthesized at `LANES = 4`. Only `cpr_default_4` finished (+303.3 ps). Each top job holds about 3.5 GB in Yosys and took 1 hour 47 minutes on the loaded machine; two at once passed 8 GB, so `cpr_no_cross_4` was stopped during ABC, `cpr_no_ml_4` was stopped to free memory for CI, and `cpr_no_tracker_4` and the 128-lane window sums were not run |
