@@ -180,21 +180,23 @@ without placement (`make synth-lane`, run on this revision's RTL):
 | Stage-2 window sum, one component, 128 lanes | 314,977 | 267.6 |
 
 Synthesis and timing of the top at reduced `LANES` with its seven units kept
-as modules, same corner and clock, without placement (`make synth`, job
-`cpr_default_4`, on the RTL before the slip corrector's early NCO ramp, the
-tracker's shared lock sum and the stage-2 bank reset). Total negative slack is
-0, and the worst path of the design is inside a paired-CORDIC stage of stage 2:
+as modules, same corner and clock, without placement (`make synth`). Job
+`cpr_default_4` ran on the RTL before the slip corrector's early NCO ramp, the
+tracker's shared lock sum and the stage-2 bank reset, and job `cpr_no_ml_4` on
+this revision's RTL. Total negative slack is 0 in both. The worst path of the
+default build is inside a paired-CORDIC stage of stage 2, and that of the
+build without the ML stage in the slip corrector:
 
-| Unit in `lth_cpr`, default build, `LANES = 4` | Cells | Worst slack (ps) |
-| --- | --- | --- |
-| whole design | 524,500 | 303.3 |
-| `u_regs` | 7,717 | 934.4 |
-| `u_ingress` | 14,456 | 1,382.0 |
-| `u_freq_tracker` | 7,859 | 926.2 |
-| `u_stage1` | 135,841 | 539.7 |
-| `u_unwrap` | 1,578 | 1,517.3 |
-| `u_stage2` | 306,772 | 303.3 |
-| `u_slip` | 50,277 | 370.0 |
+| Unit in `lth_cpr` at `LANES = 4` | Default build: cells | Worst slack (ps) | Without ML: cells | Worst slack (ps) |
+| --- | --- | --- | --- | --- |
+| whole design | 524,500 | 303.3 | 388,178 | 356.9 |
+| `u_regs` | 7,717 | 934.4 | 7,547 | 979.6 |
+| `u_ingress` | 14,456 | 1,382.0 | 14,061 | 1,332.5 |
+| `u_freq_tracker` | 7,859 | 926.2 | 7,691 | 758.6 |
+| `u_stage1` | 135,841 | 539.7 | 137,299 | 570.7 |
+| `u_unwrap` | 1,578 | 1,517.3 | 1,578 | 1,521.1 |
+| `u_stage2` | 306,772 | 303.3 | 169,242 | 518.0 |
+| `u_slip` | 50,277 | 370.0 | 50,760 | 356.9 |
 
 Synthesis and timing of the shared logic at full size and of the slip
 corrector, same corner and clock (`make synth`, jobs of `syn/synth_jobs.txt`
@@ -245,7 +247,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | The build without the ML stage misses the 1-LSB invariant, the EVM target for 16, 32 and 128QAM and the erfc check for 16QAM | `const_phase_noml_*` at `LANES = 128`: worst 538, 7, 10 and 12 LSB against the sample phase for 16, 32, 64 and 128QAM (rms against the applied angle 99.6, 2.8, 2.2 and 4.5 LSB). 16QAM loads the fourth-harmonic table, whose middle ring biases stage 1 alone; with the mean-to-variance table a run of the C++ model outside the make targets gave 8 LSB, but that table raised the stage-1 cycle-slip rate of the default build at N1 = 17. The other formats keep only the diagonal rings, so stage 1 sees the rounding of those few points, and its 10-bit term angle steps in 4 output LSBs. The same phase error costs output SNR at zero linewidth: `evm_noml_*` measured -0.497, -0.101, -0.046 and -1.205 dB against the 0.1 dB target, and `erfc_noml_16qam` 704 errors against the interval 115 to 197. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/tests/known_failures.txt` |
 | Two branches of `lth_cordic_rotate.sv` count as uncovered | the `if` arms that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return` |
-| Full-size synthesis and the reduced builds (`make synth`) | the whole block at 128 lanes is several million cells and does not fit one Yosys run in this machine's memory, so the top is synthesized at `LANES = 4`. Only `cpr_default_4` finished (+303.3 ps). Each top job holds about 3.5 GB in Yosys and took 1 hour 47 minutes on the loaded machine; two at once passed 8 GB, so `cpr_no_cross_4` was stopped during ABC, `cpr_no_ml_4` was stopped to free memory for CI, and `cpr_no_tracker_4` and the 128-lane window sums were not run |
+| Full-size synthesis and the reduced builds (`make synth`) | the whole block at 128 lanes is several million cells and does not fit one Yosys run in this machine's memory, so the top is synthesized at `LANES = 4`, and the shared logic at full size block by block. `cpr_default_4` (+303.3 ps) and `cpr_no_ml_4` (+356.9 ps) finished. Each top job holds 2.3 to 3.5 GB in Yosys and takes 45 minutes to 1 hour 47 minutes on a loaded machine, and two at once passed 8 GB, so the jobs run one at a time beside the layouts. `cpr_no_cross_4` was stopped during ABC in an earlier run, and `cpr_no_tracker_4` and the 128-lane stage-1 window sum have not been run |
 | Synthesis slack varies between runs of the same RTL (`make synth`) | the slip corrector's stage-46 phase sum measured -209.1 ps and +186.3 ps in two runs of the old RTL. With `base + lane * W` registered from the cycle-44 NCO words it measured +390.1 ps in one run of `slip_4`, and +448.7 ps inside `cpr_default_4` on the old RTL, so one run per change is thin evidence |
 | Layout (`make pnr`) | 11 of 13 layouts pass at both corners, every net routed and no DRC violation. Not finished: `ingress` (in detailed routing at the commit), and `slip` (stopped during placement for memory). An earlier detailed route of `nco_rotate` was killed by the kernel for memory (5.4 GB) while CI, the gate run and two other routes were running, and passed when run again. Because not every layout has finished, release 1.0 is not named yet |
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
