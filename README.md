@@ -74,7 +74,7 @@ be on the path.
 | `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover groups, merged over the unit tests and the top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, exclusions in `dv/coverage/exclusions.txt`) |
 | `make formal` | The SymbiYosys proofs of `doc/formal.rst`, every proof and task side by side |
 | `make mutants` | The 30 planted faults of `dv/mutants/mutants.tsv` against their tests, and the proof behind the one waived row |
-| `make synth` | Synthesis on ASAP7 and timing at the slow corner, 480 MHz, of the jobs in `syn/synth_jobs.txt` (not in CI; of the four top-level jobs only the default build has finished, see known issues) |
+| `make synth` | Synthesis on ASAP7 and timing at the slow corner, 480 MHz, of the jobs in `syn/synth_jobs.txt` (not in CI; two of the four top-level jobs have finished, see known issues) |
 | `make synth-lane` | One-lane synthesis and timing of the datapath blocks (not in CI) |
 | `make pnr` | Layout of the units with the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, checked by `scripts/pnr_check.py` (not in CI; see the layout table and the known issues) |
 | `make gate` | Flattened ASAP7 netlist of the default build at `LANES = 4`, a check of each flop type's liberty function against the platform's model, the top-level test `mods` on the netlist in Verilator, and a reset check from X in Icarus with the platform's cell models (not in CI; about an hour, most of it synthesis) |
