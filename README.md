@@ -217,8 +217,10 @@ and no router DRC violation, as read by `scripts/pnr_check.py` from the flow's
 reports (`make pnr`). A per-lane chain is laid out as one lane between
 registers, the window sum at 8 lanes (at 16 it already takes 35,000 cells) and
 the shared units at `LANES = 4`, to keep each layout within the machine. The
-minutes are wall times on a machine shared with CI and other runs, and the
-units laid out are unchanged since the revision each layout started from:
+minutes are wall times of the whole flow on a machine shared with CI and other
+runs. The units laid out are unchanged since the revision each layout started
+from, apart from `lth_regs`, whose window limits now come from a package
+function that gives the same constants. All 13 layouts pass:
 
 | Layout | Top and configuration | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -233,8 +235,14 @@ units laid out are unchanged since the revision each layout started from:
 | `unwrap` | `lth_unwrap`, `LANES = 4` | 2,034 | 272.1 | 1216.7 | 30.8 | 1449.4 | 44.4 | 20 |
 | `freq_tracker` | `lth_freq_tracker`, `LANES = 4` | 8,455 | 1,106.3 | 376.3 | 39.8 | 1074.9 | 33.9 | 59 |
 | `regs` | `lth_regs`, `LANES = 4` | 9,788 | 1,188.0 | 462.2 | 46.0 | 849.0 | 36.8 | 56 |
+| `ingress` | `lth_ingress`, `LANES = 4` | 14,961 | 2,190.9 | 1035.1 | 53.9 | 1365.2 | 23.3 | 109 |
+| `slip` | `lth_slip`, `LANES = 4` | 53,076 | 6,224.2 | 37.9 | 61.8 | 999.9 | 24.8 | 197 |
 
-The layout of the ingress (`ingress`) was in detailed routing when this revision was committed and has no figures here. The slip corrector (`slip`, 49,029 cells at `LANES = 4` in synthesis) was started and stopped during placement to leave memory for CI, so it has no layout yet.
+The slip corrector is the one shared unit above 40,000 cells at `LANES = 4`,
+and was laid out whole at that size because its pilot vote and statistics
+span every lane. Its worst WC setup path runs through the pilot vote of one
+polarization in `lth_slip_scan` (vote to slip count, cycle 49 to 50), and
+its detailed route peaked at 13.9 GB.
 
 ## Known issues
 
@@ -249,7 +257,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | Two branches of `lth_cordic_rotate.sv` count as uncovered | the `if` arms that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return` |
 | Full-size synthesis and the reduced builds (`make synth`) | the whole block at 128 lanes is several million cells and does not fit one Yosys run in this machine's memory, so the top is synthesized at `LANES = 4`, and the shared logic at full size block by block. `cpr_default_4` (+303.3 ps) and `cpr_no_ml_4` (+356.9 ps) finished. Each top job holds 2.3 to 3.5 GB in Yosys and takes 45 minutes to 1 hour 47 minutes on a loaded machine, and two at once passed 8 GB, so the jobs run one at a time beside the layouts. `cpr_no_cross_4` was stopped during ABC in an earlier run, and `cpr_no_tracker_4` and the 128-lane stage-1 window sum have not been run |
 | Synthesis slack varies between runs of the same RTL (`make synth`) | the slip corrector's stage-46 phase sum measured -209.1 ps and +186.3 ps in two runs of the old RTL. With `base + lane * W` registered from the cycle-44 NCO words it measured +390.1 ps in one run of `slip_4`, and +448.7 ps inside `cpr_default_4` on the old RTL, so one run per change is thin evidence |
-| Layout (`make pnr`) | 11 of 13 layouts pass at both corners, every net routed and no DRC violation. Not finished: `ingress` (in detailed routing at the commit), and `slip` (stopped during placement for memory). An earlier detailed route of `nco_rotate` was killed by the kernel for memory (5.4 GB) while CI, the gate run and two other routes were running, and passed when run again. Because not every layout has finished, release 1.0 is not named yet |
+| Layouts need the machine nearly to themselves (`make pnr`) | every unit is laid out at reduced size or as one lane, not whole at `LANES = 128`. The slip corrector's detailed route peaked at 13.9 GB and its whole flow took 197 minutes, after a first attempt was stopped during placement to free memory for CI. An earlier detailed route of `nco_rotate` was killed by the kernel for memory (5.4 GB) while CI, the gate run and two other routes were running, and passed when run again. The slip corrector's WC setup margin is 37.9 ps, the smallest of the 13 |
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
 | Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`). Yosys proves each of the 40 gate functions used equal to the platform's Verilog model first. Each flop type used is simulated beside the platform's model in Icarus through every change of one input from every state the model reaches, and then replayed in Verilator against the model's trace (`scripts/gate_flop_check.sh`). That check uses 0 and 1 only, with no X or Z input, no simultaneous input changes, no timing checks and no start from X. The reset check in Icarus uses the unmodified models |
 | Lock indication at narrow `LANES` | the reset `LOCK_THR` fits `LANES = 128` only. The specification's section Link settings has software set `1875 * LANES / 8` (937 at 4 lanes, 3,750 at 16), which `trk_lock_thr` checks at 16 and 4 lanes against held offsets. Lock under phase noise at narrow `LANES` is not tested; scaled from the 128-lane figures (not measured), the 16QAM block average at `LANES = 4` has a standard deviation about as large as the scaled threshold, so `LOCK` will drop in many blocks there. `trk_lock80` still uses the reset value at `LANES = 16` |
