@@ -56,6 +56,19 @@ fourth-harmonic amplitude table for 16QAM and the mean-to-variance table for
 design review is `doc/design_review.rst`, the proofs are in `doc/formal.rst`
 and the mutants in `doc/mutants.rst`.
 
+## Release 1.0
+
+This revision is release 1.0. Every feature of the requirements is built and
+tested in the four shipped builds: the default build and the builds without
+the ML stage, without cross slicing and without the frequency tracker. No data
+corruption or hang is known. All 13 unit layouts pass at both corners
+(`make pnr`), and the gate-level checks pass (`make gate`). The misses are in
+the known-issues list below, each with its reason. The main ones are the
+1-LSB constant-phase invariant and the zero-linewidth EVM target in the build
+without the ML stage, synthesis of the whole block at full size, which does
+not fit this machine's memory, and a CI time of about an hour against the
+half-hour aim.
+
 ## Running the checks
 
 The test command is `make ci`. It runs `make lint` and `make elab` in
