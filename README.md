@@ -117,7 +117,7 @@ tree with the same result.
 | Test plan cover bins (`make coverage`) | 61 of 62; `CNT_SAT` is a known miss |
 | Mutants (`make mutants`) | 29 of 30 killed; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/mutants.rst`) |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores | passed in 54 minutes (3,243 s), with layouts running beside it at low priority (see known issues) |
-| Gate-level checks (`make gate`) on the 439,356-cell netlist of the default build at `LANES = 4` | `mods` seed 2 passes with 382 beats compared against the model, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X; synthesis 52 minutes, the whole run 66 minutes and 4.7 GB |
+| Gate-level checks (`make gate`) on the 439,356-cell netlist of the default build at `LANES = 4` | both flop types used match the platform's models, `mods` seed 2 passes with 382 beats compared against the model, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X. The netlist was synthesized from this revision's RTL without the elaboration check of `LANES`, which adds no logic (27 minutes, the whole run 50 minutes and 4.7 GB), and the checks were run again on it with this revision's scripts (`GATE_PREBUILT`, 20 minutes). The gate flow maps each module on its own without the flow's adder map and flattens the result, so it has fewer cells than job `cpr_default_4` |
 
 Verilator instruments blocks of statements and the arms of `if` and `?:`, but
 not continuous assignments, so the coverage counts only the lines inside
