@@ -98,25 +98,22 @@ Every top-level test compares every output beat bit for bit with the C++
 reference model in `dv/model` and checks the latency rule on every beat.
 Unless a row says otherwise, the figures below were measured by the target
 named in the row in one run of `.ci/run` on this revision's RTL and tests.
-The commits after that run change documents, the gate script, a checker
-comment, the proof time limit and the known-failure matching, whose verdicts
-on that run's logs are unchanged; `make coverage` was run again on the final
-tree with the same result.
+The commits after that run change only the README.
 
 | Check | Result |
 | --- | --- |
-| Top-level tests, default build at `LANES = 16` (`make test`) | 24 of 24 pass, among them two seeds of the random `soak` test |
-| Top-level tests of the three reduced builds at `LANES = 4` (`make test`) | 33 of 33 pass (`regs`, `mods`, `commit`, `reset`, `gaps`, `windows`, `extremes`, `wrap`, `stats` and two `soak` seeds in each) |
-| Top-level tests at `LANES = 128`, default build (`regs`, `windows`, `trk_lock50`, `commit`) and `regs`, `mods` on each reduced build (`make test`) | 10 of 10 pass |
+| Top-level tests, default build at `LANES = 16` (`make test`) | 25 of 25 pass, among them two seeds of the random `soak` test |
+| Top-level tests of the three reduced builds at `LANES = 4` (`make test`) | 39 of 39 pass (`regs`, `mods`, `commit`, `reset`, `gaps`, `windows`, `extremes`, `wrap`, `stats` and two `soak` seeds in each, and `trk_scaled_pos`, `trk_scaled_neg` and `trk_lock_thr` in the two builds with the tracker) |
+| Top-level tests at `LANES = 128`, default build (`regs`, `windows`, `trk_lock50`, `commit`, `wrap`) and `regs`, `mods` on each reduced build (`make test`) | 11 of 11 pass |
 | Unit testbenches and model self-test (`make test`) | 152 of 152 pass (model 21, registers 70, tracker 30, unwrapper 9, slip 8, stage 2 6, window sum 6, stage 1 2) |
-| Performance tests (`make test`, table below) | 17 of 17 pass in the default build; the 4 of the build without the ML stage are known failures |
+| Performance tests (`make test`, tables below) | 17 of 17 pass in the default build, 11 of 11 in the build without cross slicing and 17 of 17 in the build without the tracker; the build without the ML stage passes 9 of 17, and its 8 misses are known failures |
 | Latency, checked on every beat of every top-level test (`make test`) | 54 cycles (`LATENCY`) with continuous input |
 | Proofs (`make formal`) | 14 of 14 tasks pass, all unbounded; times and methods in `doc/formal.rst` |
 | Line coverage of `rtl/` (`make coverage`) | 555 of 555 (100%) |
 | Branch coverage of `rtl/` (`make coverage`) | 424 of 428 (99.1%) |
 | Test plan cover bins (`make coverage`) | 61 of 62; `CNT_SAT` is a known miss |
 | Mutants (`make mutants`) | 29 of 30 killed; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/mutants.rst`) |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | passed in 54 minutes (3,243 s), with layouts running beside it at low priority (see known issues) |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | passed in 83 minutes (4,977 s), with a layout, two synthesis jobs and other test runs beside it (see known issues) |
 | Gate-level checks (`make gate`) on the 439,356-cell netlist of the default build at `LANES = 4` | both flop types used match the platform's models, `mods` seed 2 passes with 382 beats compared against the model, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X. The netlist was synthesized from this revision's RTL without the elaboration check of `LANES`, which adds no logic (27 minutes, the whole run 50 minutes and 4.7 GB), and the checks were run again on it with this revision's scripts (`GATE_PREBUILT`, 20 minutes). The gate flow maps each module on its own without the flow's adder map and flattens the result, so it has fewer cells than job `cpr_default_4` |
 
 Verilator instruments blocks of statements and the arms of `if` and `?:`, but
@@ -267,14 +264,14 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | --- | --- |
 | The build without the ML stage misses the 1-LSB invariant, the EVM target for 16, 32 and 128QAM and the erfc check for 16QAM | `const_phase_noml_*` at `LANES = 128`: worst 538, 7, 10 and 12 LSB against the sample phase for 16, 32, 64 and 128QAM (rms against the applied angle 99.6, 2.8, 2.2 and 4.5 LSB). 16QAM loads the fourth-harmonic table, whose middle ring biases stage 1 alone; with the mean-to-variance table a run of the C++ model outside the make targets gave 8 LSB, but that table raised the stage-1 cycle-slip rate of the default build at N1 = 17. The other formats keep only the diagonal rings, so stage 1 sees the rounding of those few points, and its 10-bit term angle steps in 4 output LSBs. The same phase error costs output SNR at zero linewidth: `evm_noml_*` measured -0.497, -0.101, -0.046 and -1.205 dB against the 0.1 dB target, and `erfc_noml_16qam` 704 errors against the interval 115 to 197. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/tests/known_failures.txt` |
-| Two branches of `lth_cordic_rotate.sv` count as uncovered | the `if` arms that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return` |
+| Four branches count as uncovered | two `if` arms of `lth_cordic_rotate.sv` that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return`. The saturating arm of the statistics counters in `lth_regs_stats.sv` needs a counter at 2**32 - 1, as `CNT_SAT` does. The clamp in `select_copies` of `lth_window_sum.sv` is not taken at any size that the coverage run simulates |
 | Full-size synthesis and the reduced builds (`make synth`) | the whole block at 128 lanes is several million cells and does not fit one Yosys run in this machine's memory, so the top is synthesized at `LANES = 4`, and the shared logic at full size block by block. `cpr_default_4` (+303.3 ps) and `cpr_no_ml_4` (+356.9 ps) finished. Each top job holds 2.3 to 3.5 GB in Yosys and takes 45 minutes to 1 hour 47 minutes on a loaded machine, and two at once passed 8 GB, so the jobs run one at a time beside the layouts. `cpr_no_cross_4` was stopped during ABC in an earlier run, and `cpr_no_tracker_4` and the 128-lane stage-1 window sum have not been run |
 | Synthesis slack varies between runs of the same RTL (`make synth`) | the slip corrector's stage-46 phase sum measured -209.1 ps and +186.3 ps in two runs of the old RTL. With `base + lane * W` registered from the cycle-44 NCO words it measured +390.1 ps in one run of `slip_4`, and +448.7 ps inside `cpr_default_4` on the old RTL, so one run per change is thin evidence |
 | Layouts need the machine nearly to themselves (`make pnr`) | every unit is laid out at reduced size or as one lane, not whole at `LANES = 128`. The slip corrector's detailed route peaked at 13.9 GB and its whole flow took 197 minutes, after a first attempt was stopped during placement to free memory for CI. An earlier detailed route of `nco_rotate` was killed by the kernel for memory (5.4 GB) while CI, the gate run and two other routes were running, and passed when run again. The slip corrector's WC setup margin is 37.9 ps, the smallest of the 13 |
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
 | Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`). Yosys proves each of the 40 gate functions used equal to the platform's Verilog model first. Each flop type used is simulated beside the platform's model in Icarus through every change of one input from every state the model reaches, and then replayed in Verilator against the model's trace (`scripts/gate_flop_check.sh`). That check uses 0 and 1 only, with no X or Z input, no simultaneous input changes, no timing checks and no start from X. The reset check in Icarus uses the unmodified models |
 | Lock indication at narrow `LANES` | the reset `LOCK_THR` fits `LANES = 128` only. The specification's section Link settings has software set `1875 * LANES / 8` (937 at 4 lanes, 3,750 at 16), which `trk_lock_thr` checks at 16 and 4 lanes against held offsets. Lock under phase noise at narrow `LANES` is not tested; scaled from the 128-lane figures (not measured), the 16QAM block average at `LANES = 4` has a standard deviation about as large as the scaled threshold, so `LOCK` will drop in many blocks there. `trk_lock80` still uses the reset value at `LANES = 16` |
-| CI takes longer than its half-hour aim | `.ci/run` on a clean clone with an empty HOME took 54 minutes on 8 cores, with layouts running beside it at low priority; the landing before took 62 minutes. The four `LANES = 128` testbench builds take 17 to 27 minutes each and set the pace. Coverage and the proofs now run side by side (7 minutes together) |
+| CI takes longer than its half-hour aim | `.ci/run` on a clean clone with an empty HOME took 83 minutes on 8 cores, with the slip corrector's layout (13.9 GB), two synthesis jobs and other test runs beside it; earlier revisions took 54 to 65 minutes on a quieter machine. The four `LANES = 128` testbench builds take 20 to 40 minutes each and set the pace, and the performance cases of the three reduced builds add about 10 minutes of runs. Coverage and the proofs run side by side (10 minutes together) |
 | Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the `LANES = 16` tests start 0.1% beyond the specified range, and the `LANES = 4` tests at 27,307 |
 | Windows one symbol longer than the operating points | the reference documents give N1 = 16, 60, 50 and 220, and a centered window must be odd, so the specification's Link settings and the tests use 17, 61, 51 and 221 |
 | Latency across gaps | with continuous input every beat leaves 54 cycles after it entered, but the last two beats before a gap in `in_valid` wait for the gap to end, because both windows are centered and need the symbols after them |
