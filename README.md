@@ -66,7 +66,7 @@ corruption or hang is known. All 13 unit layouts pass at both corners
 the known-issues list below, each with its reason. The main ones are the
 1-LSB constant-phase invariant and the zero-linewidth EVM target in the build
 without the ML stage, synthesis of the whole block at full size, which does
-not fit this machine's memory, and a CI time of about an hour against the
+not fit this machine's memory, and a CI time of one to one and a half hours against the
 half-hour aim.
 
 ## Running the checks
