@@ -16,13 +16,16 @@ variant_default := l128
 variant_noml := l128_noml
 variant_nocross := l128_nocross
 variant_notrk := l128_notrk
+PERF_BUILDS := default noml nocross notrk
 
-sim = $(TB_BUILD_ROOT)/$(variant_$(1))/Vlth_tb_top
+# Shell case that sets v to the testbench variant of build $b, or to nothing
+close := )
+variant_case = case $$b in $(foreach p,$(PERF_BUILDS),$(p)$(close) v=$(variant_$(p));;) *$(close) v=;; esac
 
 perf-build:
 	for b in $(BUILDS); do \
-		case $$b in default) v=$(variant_default);; noml) v=$(variant_noml);; \
-			nocross) v=$(variant_nocross);; notrk) v=$(variant_notrk);; *) echo "unknown build $$b"; exit 1;; esac; \
+		$(variant_case); \
+		[ -n "$$v" ] || { echo "unknown build $$b"; exit 1; }; \
 		$(MAKE) -C $(TB_DIR) build VARIANT=$$v BUILD_ROOT=$(TB_BUILD_ROOT) BUILD_DIR=$(TB_BUILD_ROOT)/$$v \
 			JOBS=$(JOBS) || exit 1; \
 	done
@@ -50,8 +53,8 @@ perf:
 	builds=$$(echo $$builds); \
 	[ -n "$$builds" ] || { echo "FAIL no case of $(BUILDS) in $(CASES)"; echo "perf: 0 passed, 1 failed"; exit 1; }; \
 	for b in $$builds; do \
-		case $$b in default) v=$(variant_default);; noml) v=$(variant_noml);; \
-			nocross) v=$(variant_nocross);; notrk) v=$(variant_notrk);; *) v=unknown;; esac; \
+		$(variant_case); \
+		v=$${v:-unknown}; \
 		sim=$(TB_BUILD_ROOT)/$$v/Vlth_tb_top; \
 		if [ "$(REUSE)" = 1 ] && [ -x $$sim ]; then continue; fi; \
 		if [ "$(PREBUILT)" = 1 ]; then \
@@ -68,8 +71,8 @@ perf:
 		echo "$$t" | grep -qE '$(TESTS)' || continue; \
 		if [ -n '$(EXCLUDE)' ] && echo "$$t" | grep -qE '$(EXCLUDE)'; then continue; fi; \
 		log=$(LOG_DIR)/$$t.log; \
-		case $$b in default) sim=$(call sim,default);; noml) sim=$(call sim,noml);; \
-			nocross) sim=$(call sim,nocross);; notrk) sim=$(call sim,notrk);; *) sim=;; esac; \
+		$(variant_case); \
+		sim=$${v:+$(TB_BUILD_ROOT)/$$v/Vlth_tb_top}; \
 		if [ "$${b%%:*}" = erfc ]; then \
 			$(PYTHON) $(REPO_DIR)/scripts/erfc_theory.py --name $$t $(LOG_DIR)/$$s > $$log 2>&1; \
 			status=$$?; \
