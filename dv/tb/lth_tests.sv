@@ -976,6 +976,24 @@ class lth_tests;
     end
   endtask
 
+  // Beat watcher and FREQ polling around a tracker run
+  task automatic start_freq_watch();
+    watching = 1;
+    polling = 1;
+    fork
+      watch();
+      poll_freq();
+    join_none
+  endtask
+
+  task automatic stop_freq_watch();
+    polling = 0;
+    drain();
+    watching = 0;
+    wait_cycles(2);
+    check_stats();
+  endtask
+
   // Every FREQ read against the model after the last beat accepted two or
   // more cycles before the access cycle
   task automatic check_freq_reads(int last);
@@ -1030,19 +1048,10 @@ class lth_tests;
     laser.set_linewidth(0.0);
     laser.set_offset_a24(WORD);
 
-    watching = 1;
-    polling = 1;
-    fork
-      watch();
-      poll_freq();
-    join_none
+    start_freq_watch();
     start_link(c);
     send_beats(1200);
-    polling = 0;
-    drain();
-    watching = 0;
-    wait_cycles(2);
-    check_stats();
+    stop_freq_watch();
 
     if (commit_beats.size() != 1) fail_text($sformatf("%0d commits taken", commit_beats.size()));
     commit = commit_beats[0];
@@ -1148,12 +1157,7 @@ class lth_tests;
     laser.set_linewidth(0.0);
     laser.set_offset_a24(WORD);
 
-    watching = 1;
-    polling = 1;
-    fork
-      watch();
-      poll_freq();
-    join_none
+    start_freq_watch();
     for (int s = 0; s < SEGMENTS; s++) begin
       preload[s] = int'(WORD - distance[s] * LOCK_OFFSET);
       c.preload = preload[s];
@@ -1161,11 +1165,7 @@ class lth_tests;
       send_beats(4 * BLOCK);
       check_stats();
     end
-    polling = 0;
-    drain();
-    watching = 0;
-    wait_cycles(2);
-    check_stats();
+    stop_freq_watch();
 
     if (commit_beats.size() != SEGMENTS)
       fail_text($sformatf("%0d commits taken", commit_beats.size()));
