@@ -98,7 +98,11 @@ Every top-level test compares every output beat bit for bit with the C++
 reference model in `dv/model` and checks the latency rule on every beat.
 Unless a row says otherwise, the figures below were measured by the target
 named in the row in one run of `.ci/run` on this revision's RTL and tests.
-The commits after that run change only the README.
+The commits after that run change the README, the way `dv/tb/perf.mk` maps a
+build to its testbench variant, and the start and stop of two tracker tests.
+Seven performance cases over the four builds (on that run's binaries) and
+`trk_lock80`, `trk_lock_thr` and `trk_scaled_pos` were run again after them
+with the same verdicts.
 
 | Check | Result |
 | --- | --- |
