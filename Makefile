@@ -4,8 +4,8 @@ BUILD_DIR ?= build
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 export TMPDIR ?= /tmp
 
-RTL_F := rtl/lth_cpr.f
-CHECKERS_F := rtl/checkers/lth_checkers.f
+RTL_F := rtl/cpr/lth_cpr.f
+CHECKERS_F := rtl/cpr/checkers/lth_checkers.f
 BUILDS := default no_ml no_cross no_tracker
 FORMAL_PROOFS := unwrap window_sum history slip_vote commit copies
 
@@ -44,7 +44,7 @@ SLANG_WAIVERS := -Wno-useless-cast
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@mkdir -p $(BUILD_DIR)/lint
-	verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) -f $(CHECKERS_F) \
+	verilator --lint-only -Wall rtl/cpr/lint/waivers.vlt -f $(RTL_F) -f $(CHECKERS_F) \
 		--top-module lth_cpr $(addprefix -G,$(params_$*))
 	set -o pipefail; slang --quiet -Wextra $(SLANG_WAIVERS) -f $(RTL_F) -f $(CHECKERS_F) --top lth_cpr \
 		$(addprefix -G ,$(params_$*)) 2>&1 | tee $(BUILD_DIR)/lint/slang-$*.log
@@ -68,7 +68,7 @@ formal:
 	$(MAKE) -k -j$(words $(FORMAL_PROOFS)) $(addprefix formal-,$(FORMAL_PROOFS))
 
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
-	$(MAKE) -C dv/formal/$* formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal_$*
+	$(MAKE) -C dv/cpr/formal/$* formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal_$*
 
 synth:
 	scripts/synth.sh $(BUILD_DIR)/synth

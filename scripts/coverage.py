@@ -13,27 +13,27 @@ import time
 import known_failures
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
-EXCLUSIONS = os.path.join(ROOT, "dv/coverage/exclusions.txt")
-TOP_CASES = os.path.join(ROOT, "dv/tests/cases/top_tests.txt")
-RTL_LIST = os.path.join(ROOT, "rtl/lth_cpr.f")
+EXCLUSIONS = os.path.join(ROOT, "dv/cpr/coverage/exclusions.txt")
+TOP_CASES = os.path.join(ROOT, "dv/cpr/tests/cases/top_tests.txt")
+RTL_LIST = os.path.join(ROOT, "rtl/cpr/lth_cpr.f")
 TARGET = 90.0
 # The C++ of a coverage build is compiled without optimization, because at
 # -O1 its largest files take minutes each and the build outlasts the tests.
-FLAGS = f"--coverage-line --coverage-user {ROOT}/dv/coverage/coverage.vlt -CFLAGS -O0"
+FLAGS = f"--coverage-line --coverage-user {ROOT}/dv/cpr/coverage/coverage.vlt -CFLAGS -O0"
 
 # Unit suites with their LANES = 128 sets left out: name, directory, overrides
 UNITS = [
-    ("regs", "dv/unit/regs", []),
-    ("stage2", "dv/unit/stage2", []),
-    ("slip", "dv/unit/slip", [
+    ("regs", "dv/cpr/unit/regs", []),
+    ("stage2", "dv/cpr/unit/stage2", []),
+    ("slip", "dv/cpr/unit/slip", [
         "VARIANTS=lanes8_cross1 lanes16_cross1 lanes4_cross1 lanes8_cross0",
         "RUNS=lanes8_cross1:1 lanes8_cross1:2 lanes8_cross1:3 lanes16_cross1:1 "
         "lanes16_cross1:2 lanes4_cross1:1 lanes8_cross0:1"]),
-    ("tracker", "dv/unit/tracker", ["CONFIGS=l8 l8_no_tracker"]),
-    ("unwrap", "dv/unit/unwrap", ["LANE_COUNTS=4 8"]),
-    ("window_sum", "dv/unit/window_sum", [
+    ("tracker", "dv/cpr/unit/tracker", ["CONFIGS=l8 l8_no_tracker"]),
+    ("unwrap", "dv/cpr/unit/unwrap", ["LANE_COUNTS=4 8"]),
+    ("window_sum", "dv/cpr/unit/window_sum", [
         "SETS=4:18:26:20000 8:18:26:20000 4:21:27:20000 8:21:27:20000"]),
-    ("stage1", "dv/unit/stage1", []),
+    ("stage1", "dv/cpr/unit/stage1", []),
 ]
 
 # Top-level variants built for coverage, long poles first
@@ -74,7 +74,7 @@ def run_top(variant, cases, build, dat_dir, jobs):
     start = time.time()
     with open(log, "w") as handle:
         status = subprocess.call(
-            ["make", "-C", os.path.join(ROOT, "dv/tb"), "build", f"VARIANT={variant}",
+            ["make", "-C", os.path.join(ROOT, "dv/cpr/tb"), "build", f"VARIANT={variant}",
              f"BUILD_ROOT={root}", f"JOBS={jobs}", f"COVERAGE_FLAGS={FLAGS}",
              "COPT=-O0"],
             stdout=handle, stderr=subprocess.STDOUT)
@@ -201,7 +201,7 @@ def analyse(merged):
             bins[name] = bins.get(name, 0) + count
             continue
         path = relative(fields["f"])
-        if not path.startswith("rtl/") or path.startswith("rtl/checkers/"):
+        if not path.startswith("rtl/") or path.startswith("rtl/cpr/checkers/"):
             continue
         if kind not in ("line", "branch"):
             errors.append(f"{path}: point of unknown type {kind}")
@@ -220,7 +220,7 @@ def analyse(merged):
     per_file = {path: {"lines": {}, "branches": [0, 0]} for path in files}
     for (path, kind, line, _column, _comment, spec), count in code.items():
         if path not in per_file:
-            errors.append(f"{path}: has coverage points but is not in rtl/lth_cpr.f")
+            errors.append(f"{path}: has coverage points but is not in rtl/cpr/lth_cpr.f")
             continue
         figures = per_file[path]
         if kind == "branch":

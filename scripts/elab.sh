@@ -7,7 +7,7 @@ params=()
 for p in "$@"; do params+=(-G "$p"); done
 
 yosys -q -l "$log" -p "
-  read_slang -f rtl/lth_cpr.f --top lth_cpr --ignore-assertions ${params[*]};
+  read_slang -f rtl/cpr/lth_cpr.f --top lth_cpr --ignore-assertions ${params[*]};
   hierarchy -check -top lth_cpr;
   proc;
   opt_clean;

@@ -62,7 +62,7 @@ else
   if ! (ulimit -v "$memory_kb" &&
     GATE_LANES=$lanes GATE_LIBS="$libs" GATE_DONT_USE="$dont_use" GATE_PERIOD=2083 \
       GATE_NETLIST="$netlist" GATE_LATCH_MAP="$FLOW_HOME/platforms/asap7/yoSys/cells_latch_R.v" \
-      GATE_SOURCES="$(sed "s|^|$repo/|" rtl/lth_cpr.f | tr '\n' ' ')" \
+      GATE_SOURCES="$(sed "s|^|$repo/|" rtl/cpr/lth_cpr.f | tr '\n' ' ')" \
       yosys -c scripts/gate_synth.tcl) >"$work/synth.log" 2>&1; then
     tail -20 "$work/synth.log"
     fail "synthesis FAILED (log $work/synth.log)"
@@ -105,7 +105,7 @@ rm -f "$reset_status"
 (
   start=$(date +%s)
   if ! iverilog -g2012 -gno-specify -o "$out/reset_tb.vvp" -s lth_gate_reset_tb \
-      dv/gate/lth_gate_reset_tb.sv "$gate_netlist" "${cell_models[@]}" >"$out/reset_build.log" 2>&1; then
+      dv/cpr/gate/lth_gate_reset_tb.sv "$gate_netlist" "${cell_models[@]}" >"$out/reset_build.log" 2>&1; then
     echo "Icarus build FAILED (log $out/reset_build.log)" >"$reset_status"
     exit 0
   fi
@@ -142,14 +142,14 @@ echo "sim netlist: $(tail -1 "$out/sim_netlist.log" | cut -d' ' -f2-), $proved g
   "to the Verilog models, $(seconds_since "$start") s" | tee -a "$summary"
 
 {
-  echo "$repo/rtl/lth_pkg.sv"
-  echo "$repo/dv/gate/lth_cpr.sv"
+  echo "$repo/rtl/cpr/lth_pkg.sv"
+  echo "$repo/dv/cpr/gate/lth_cpr.sv"
   echo "$sim_netlist"
 } >"$out/gate.f"
 start=$(date +%s)
 if ! (ulimit -v "$memory_kb" &&
-  make -C dv/tb build VARIANT=l4 JOBS="$jobs" OPT=-O0 COPT=-O0 BUILD_DIR="$out/tb" DUT_F="$out/gate.f" \
-    RTL_SOURCES="$sim_netlist $repo/dv/gate/lth_cpr.sv" CHECKERS=) >"$out/tb_build.log" 2>&1; then
+  make -C dv/cpr/tb build VARIANT=l4 JOBS="$jobs" OPT=-O0 COPT=-O0 BUILD_DIR="$out/tb" DUT_F="$out/gate.f" \
+    RTL_SOURCES="$sim_netlist $repo/dv/cpr/gate/lth_cpr.sv" CHECKERS=) >"$out/tb_build.log" 2>&1; then
   tail -20 "$out/tb_build.log"
   wait "$reset_pid" || true
   fail "testbench build FAILED (log $out/tb_build.log)"

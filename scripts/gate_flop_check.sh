@@ -43,7 +43,7 @@ failed=0
 for type in "${types[@]}"; do
   log="$out/$type.log"
   if ! iverilog -g2012 -gno-specify -o "$out/$type.vvp" -s lth_gate_flop_tb "$out/${type}_defines.vh" \
-      "$out/${type}_model.v" "$out/${type}_sim.v" dv/gate/lth_gate_flop_tb.sv "${models[@]}" \
+      "$out/${type}_model.v" "$out/${type}_sim.v" dv/cpr/gate/lth_gate_flop_tb.sv "${models[@]}" \
       >"$out/$type.build.log" 2>&1; then
     echo "flop check: $type Icarus build FAILED (log $out/$type.build.log)"
     failed=1
@@ -61,7 +61,7 @@ for type in "${types[@]}"; do
 
   replay_log="$out/$type.replay.log"
   if ! verilator --binary --timing --x-initial unique --x-assign unique --timescale 1ns/1ps -j 1 --top-module lth_gate_flop_replay -Mdir "$out/$type.obj" \
-      "$out/${type}_defines.vh" "$out/${type}_sim.v" dv/gate/lth_gate_flop_replay.sv \
+      "$out/${type}_defines.vh" "$out/${type}_sim.v" dv/cpr/gate/lth_gate_flop_replay.sv \
       >"$out/$type.replay_build.log" 2>&1; then
     echo "flop check: $type Verilator build FAILED (log $out/$type.replay_build.log)"
     failed=1

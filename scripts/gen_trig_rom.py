@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes rtl/lth_trig_rom.sv, the cosT/sinT table of stage 1."""
+"""Writes rtl/cpr/lth_trig_rom.sv, the cosT/sinT table of stage 1."""
 import math
 import pathlib
 import sys
@@ -91,7 +91,7 @@ module lth_trig_rom (
 
 endmodule
 """
-    out = pathlib.Path(__file__).resolve().parent.parent / "rtl" / "lth_trig_rom.sv"
+    out = pathlib.Path(__file__).resolve().parent.parent / "rtl" / "cpr" / "lth_trig_rom.sv"
     out.write_text(text)
 
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Verdict of a test suite's log against dv/tests/known_failures.txt."""
+"""Verdict of a test suite's log against dv/cpr/tests/known_failures.txt."""
 
 import argparse
 import os
@@ -7,8 +7,8 @@ import re
 import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
-KNOWN = os.path.join(ROOT, "dv/tests/known_failures.txt")
-CASES = os.path.join(ROOT, "dv/tests/cases")
+KNOWN = os.path.join(ROOT, "dv/cpr/tests/known_failures.txt")
+CASES = os.path.join(ROOT, "dv/cpr/tests/cases")
 CLOSING = re.compile(r"^[A-Za-z0-9_]+: [0-9]+ passed, [0-9]+ failed")
 FAIL_WORD = re.compile(r"\bFAIL\b")
 LINE_LIMIT = 160
@@ -69,7 +69,7 @@ def entries():
                                      + ", ".join(sorted(CASE_LISTS)))
                 if suite in CASE_LISTS and test_of(suite, fields[1]) not in cases(suite):
                     raise ValueError(f"{KNOWN}:{number}: {suite} {fields[1]} names no test of "
-                                     f"dv/tests/cases/{CASE_LISTS[suite]} as {FORMS[suite]}")
+                                     f"dv/cpr/tests/cases/{CASE_LISTS[suite]} as {FORMS[suite]}")
                 found.append((suite, fields[1]))
         _entries = found
     return _entries

@@ -79,9 +79,9 @@ fi
 
 root=$(pwd)
 out=$(realpath -m "${1:-build/mutants}")
-table=${MUTANTS_TABLE:-dv/mutants/mutants.tsv}
-units_file=${MUTANTS_UNITS_FILE:-dv/mutants/units.txt}
-waivers=${MUTANTS_WAIVERS:-dv/mutants/waivers.txt}
+table=${MUTANTS_TABLE:-dv/cpr/mutants/mutants.tsv}
+units_file=${MUTANTS_UNITS_FILE:-dv/cpr/mutants/units.txt}
+waivers=${MUTANTS_WAIVERS:-dv/cpr/mutants/waivers.txt}
 jobs=${MUTANTS_JOBS:-$(nproc 2>/dev/null || echo 2)}
 export MUTANTS_BUILD_JOBS=${MUTANTS_BUILD_JOBS:-2}
 export MUTANTS_TIMEOUT=${MUTANTS_TIMEOUT:-600}
@@ -179,9 +179,9 @@ export MUTANTS_OUT=$out
 # The top-level and tracker runs are the longest, so they start first
 began=$(date +%s)
 [ "$report_only" = 0 ] && {
-  grep -F 'dv/tb' "$jobs_file"
-  grep -F 'dv/unit/tracker' "$jobs_file"
-  grep -vF -e 'dv/tb' -e 'dv/unit/tracker' "$jobs_file"
+  grep -F 'dv/cpr/tb' "$jobs_file"
+  grep -F 'dv/cpr/unit/tracker' "$jobs_file"
+  grep -vF -e 'dv/cpr/tb' -e 'dv/cpr/unit/tracker' "$jobs_file"
 } | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} "$0" --one {}
 
 # Baseline verdicts
@@ -234,13 +234,13 @@ for id in "${ids[@]}"; do
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "${unit_of[$id]}" "${class_of[$id]}" "$result" "$seconds" >>"$results"
 done
 
-# A waived survivor with a proof under dv/mutants/proofs stands only if the
+# A waived survivor with a proof under dv/cpr/mutants/proofs stands only if the
 # proof passes
 for id in "${!waived[@]}"; do
-  proof=dv/mutants/proofs/$id.sby
+  proof=dv/cpr/mutants/proofs/$id.sby
   [ -f "$proof" ] || continue
   start=$(date +%s)
-  (cd dv/mutants/proofs && TMPDIR=${TMPDIR:-/tmp} timeout "$MUTANTS_PROOF_TIMEOUT" \
+  (cd dv/cpr/mutants/proofs && TMPDIR=${TMPDIR:-/tmp} timeout "$MUTANTS_PROOF_TIMEOUT" \
     sby -f -d "$out/proof_$id" "$id.sby") >"$out/proof_$id.log" 2>&1
   status=$(cut -d' ' -f1 "$out/proof_$id/status" 2>/dev/null)
   if [ "$status" = PASS ]; then

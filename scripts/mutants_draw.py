@@ -13,48 +13,48 @@ DATAPATH_ROWS = 15
 UNIT_MINIMUM = 3
 
 UNITS = {
-    "ingress": ["rtl/lth_ingress.sv"],
-    "tracker": ["rtl/lth_freq_tracker.sv"],
+    "ingress": ["rtl/cpr/lth_ingress.sv"],
+    "tracker": ["rtl/cpr/lth_freq_tracker.sv"],
     "stage1": [
-        "rtl/lth_stage1.sv",
-        "rtl/lth_stage1_term.sv",
-        "rtl/lth_cordic_vector.sv",
-        "rtl/lth_cordic_stages.sv",
-        "rtl/lth_window_sum.sv",
+        "rtl/cpr/lth_stage1.sv",
+        "rtl/cpr/lth_stage1_term.sv",
+        "rtl/cpr/lth_cordic_vector.sv",
+        "rtl/cpr/lth_cordic_stages.sv",
+        "rtl/cpr/lth_window_sum.sv",
     ],
-    "unwrap": ["rtl/lth_unwrap.sv", "rtl/lth_unwrap_prefix.sv"],
+    "unwrap": ["rtl/cpr/lth_unwrap.sv", "rtl/cpr/lth_unwrap_prefix.sv"],
     "stage2": [
-        "rtl/lth_stage2.sv",
-        "rtl/lth_stage2_cfg.sv",
-        "rtl/lth_cordic_rotate.sv",
-        "rtl/lth_cordic_paired.sv",
-        "rtl/lth_slicer.sv",
-        "rtl/lth_slicer_thresholds.sv",
+        "rtl/cpr/lth_stage2.sv",
+        "rtl/cpr/lth_stage2_cfg.sv",
+        "rtl/cpr/lth_cordic_rotate.sv",
+        "rtl/cpr/lth_cordic_paired.sv",
+        "rtl/cpr/lth_slicer.sv",
+        "rtl/cpr/lth_slicer_thresholds.sv",
     ],
-    "slip": ["rtl/lth_slip.sv", "rtl/lth_slip_scan.sv"],
-    "regs": ["rtl/lth_regs.sv", "rtl/lth_regs_stats.sv"],
+    "slip": ["rtl/cpr/lth_slip.sv", "rtl/cpr/lth_slip_scan.sv"],
+    "regs": ["rtl/cpr/lth_regs.sv", "rtl/cpr/lth_regs_stats.sv"],
 }
 
 # One quick, single-build, single-seed run of the unit's own testbench. The
 # unit Makefiles take their variant lists from the command line.
 TESTS = {
-    "rtl/lth_ingress.sv": "make -C dv/tb run VARIANT=l4 TEST=gaps SEED=1",
-    "rtl/lth_freq_tracker.sv": "make -C dv/unit/tracker test CONFIGS=l8",
-    "rtl/lth_window_sum.sv": "make -C dv/unit/window_sum test SETS=8:18:26:20000",
-    "rtl/lth_unwrap.sv": "make -C dv/unit/unwrap test LANE_COUNTS=8 SEEDS=1",
-    "rtl/lth_unwrap_prefix.sv": "make -C dv/unit/unwrap test LANE_COUNTS=8 SEEDS=1",
-    "rtl/lth_slicer.sv": "make -C dv/unit/stage2 test VARIANTS=slicer",
-    "rtl/lth_slicer_thresholds.sv": "make -C dv/unit/stage2 test VARIANTS=slicer",
-    "rtl/lth_slip.sv": "make -C dv/unit/slip test VARIANTS=lanes8_cross1 RUNS=lanes8_cross1:1",
-    "rtl/lth_slip_scan.sv": "make -C dv/unit/slip test VARIANTS=lanes8_cross1 RUNS=lanes8_cross1:1",
+    "rtl/cpr/lth_ingress.sv": "make -C dv/cpr/tb run VARIANT=l4 TEST=gaps SEED=1",
+    "rtl/cpr/lth_freq_tracker.sv": "make -C dv/cpr/unit/tracker test CONFIGS=l8",
+    "rtl/cpr/lth_window_sum.sv": "make -C dv/cpr/unit/window_sum test SETS=8:18:26:20000",
+    "rtl/cpr/lth_unwrap.sv": "make -C dv/cpr/unit/unwrap test LANE_COUNTS=8 SEEDS=1",
+    "rtl/cpr/lth_unwrap_prefix.sv": "make -C dv/cpr/unit/unwrap test LANE_COUNTS=8 SEEDS=1",
+    "rtl/cpr/lth_slicer.sv": "make -C dv/cpr/unit/stage2 test VARIANTS=slicer",
+    "rtl/cpr/lth_slicer_thresholds.sv": "make -C dv/cpr/unit/stage2 test VARIANTS=slicer",
+    "rtl/cpr/lth_slip.sv": "make -C dv/cpr/unit/slip test VARIANTS=lanes8_cross1 RUNS=lanes8_cross1:1",
+    "rtl/cpr/lth_slip_scan.sv": "make -C dv/cpr/unit/slip test VARIANTS=lanes8_cross1 RUNS=lanes8_cross1:1",
 }
 UNIT_TESTS = {
-    "stage1": "make -C dv/unit/stage1 test SETS=4:4000",
-    "stage2": "make -C dv/unit/stage2 test VARIANTS=lanes4",
-    "regs": "make -C dv/unit/regs test VARIANTS=default",
+    "stage1": "make -C dv/cpr/unit/stage1 test SETS=4:4000",
+    "stage2": "make -C dv/cpr/unit/stage2 test VARIANTS=lanes4",
+    "regs": "make -C dv/cpr/unit/regs test VARIANTS=default",
 }
 # A mark fault in the ingress only shows once a commit is in flight
-INGRESS_MARK_TEST = "make -C dv/tb run VARIANT=l4 TEST=commit SEED=1"
+INGRESS_MARK_TEST = "make -C dv/cpr/tb run VARIANT=l4 TEST=commit SEED=1"
 
 # Fault operators, in the order they are tried on a line
 OPERATORS = [
@@ -350,16 +350,16 @@ def candidates(root):
 
 # A line inside a build-option branch is only built with that option off
 OPTION_TESTS = {
-    ("tracker", "HAS_TRACKER=0"): "make -C dv/unit/tracker test CONFIGS=l8_no_tracker",
-    ("stage2", "HAS_ML=0"): "make -C dv/unit/stage2 test VARIANTS=no_ml",
-    ("stage2", "HAS_CROSS=0"): "make -C dv/unit/stage2 test VARIANTS=slicer_square",
+    ("tracker", "HAS_TRACKER=0"): "make -C dv/cpr/unit/tracker test CONFIGS=l8_no_tracker",
+    ("stage2", "HAS_ML=0"): "make -C dv/cpr/unit/stage2 test VARIANTS=no_ml",
+    ("stage2", "HAS_CROSS=0"): "make -C dv/cpr/unit/stage2 test VARIANTS=slicer_square",
 }
 
 
 def test_for(row):
     if row.get("build", "").endswith("=0"):
         return OPTION_TESTS[(row["unit"], row["build"])]
-    if row["file"] == "rtl/lth_ingress.sv" and "mark" in row["old"]:
+    if row["file"] == "rtl/cpr/lth_ingress.sv" and "mark" in row["old"]:
         return INGRESS_MARK_TEST
     return TESTS.get(row["file"]) or UNIT_TESTS[row["unit"]]
 
@@ -407,7 +407,7 @@ def write_table(path, rows):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=".", help="repository to draw from")
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--table", default="dv/cpr/mutants/mutants.tsv")
     parser.add_argument("--seed", default=SEED)
     parser.add_argument("--unit", help="add rows of this unit only")
     parser.add_argument("--control", type=int, help="control rows to add")

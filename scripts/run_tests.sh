@@ -3,7 +3,7 @@
 # sums them up. A suite that fails to build, crashes or prints no closing line
 # counts as failed, and so does one whose closing line reports more failures
 # than it names FAIL lines. A failing test passes the run only when a line of
-# dv/tests/known_failures.txt names its suite and a text its FAIL line contains,
+# dv/cpr/tests/known_failures.txt names its suite and a text its FAIL line contains,
 # and a listed test that ran and passed fails the run until its line is removed.
 # Usage: scripts/run_tests.sh BUILD_DIR JOBS
 set -uo pipefail
@@ -31,30 +31,30 @@ fi
 # name. Long poles come first: the full-width builds, then the runs on their
 # binaries, which start as soon as their build is done.
 entries=(
-  "build:l128 - $wide_share dv/tb build VARIANT=l128"
-  "build:l128_noml - $wide_share dv/tb build VARIANT=l128_noml"
-  "build:l128_nocross - $wide_share dv/tb build VARIANT=l128_nocross"
-  "build:l128_notrk - $wide_share dv/tb build VARIANT=l128_notrk"
-  "perf:ber build:l128 1 dv/perf test BUILDS=default TESTS=^(ber|slips)_"
-  "perf:evm build:l128 1 dv/perf test BUILDS=default EXCLUDE=^(ber|slips)_"
-  "top_wide:l128 build:l128 1 dv/tb test-wide VARIANTS=l128"
-  "perf:noml build:l128_noml 1 dv/perf test BUILDS=noml"
-  "perf:nocross build:l128_nocross 1 dv/perf test BUILDS=nocross"
-  "perf:notrk_ber build:l128_notrk 1 dv/perf test BUILDS=notrk TESTS=^(ber|slips)_"
-  "perf:notrk_evm build:l128_notrk 1 dv/perf test BUILDS=notrk EXCLUDE=^(ber|slips)_"
-  "top_wide:l128_noml build:l128_noml 1 dv/tb test-wide VARIANTS=l128_noml"
-  "top_wide:l128_nocross build:l128_nocross 1 dv/tb test-wide VARIANTS=l128_nocross"
-  "top_wide:l128_notrk build:l128_notrk 1 dv/tb test-wide VARIANTS=l128_notrk"
-  "top:l16 - 2 dv/tb test VARIANTS=l16"
-  "tracker - 2 dv/unit/tracker test"
-  "stage2 - 2 dv/unit/stage2 test"
-  "slip - 2 dv/unit/slip test"
-  "top:l4 - 2 dv/tb test VARIANTS=l4_noml,l4_nocross,l4_notrk"
-  "window_sum - 2 dv/unit/window_sum test"
-  "stage1 - 2 dv/unit/stage1 test"
-  "regs - 2 dv/unit/regs test"
-  "unwrap - 2 dv/unit/unwrap test"
-  "model - 1 dv/model test"
+  "build:l128 - $wide_share dv/cpr/tb build VARIANT=l128"
+  "build:l128_noml - $wide_share dv/cpr/tb build VARIANT=l128_noml"
+  "build:l128_nocross - $wide_share dv/cpr/tb build VARIANT=l128_nocross"
+  "build:l128_notrk - $wide_share dv/cpr/tb build VARIANT=l128_notrk"
+  "perf:ber build:l128 1 dv/cpr/perf test BUILDS=default TESTS=^(ber|slips)_"
+  "perf:evm build:l128 1 dv/cpr/perf test BUILDS=default EXCLUDE=^(ber|slips)_"
+  "top_wide:l128 build:l128 1 dv/cpr/tb test-wide VARIANTS=l128"
+  "perf:noml build:l128_noml 1 dv/cpr/perf test BUILDS=noml"
+  "perf:nocross build:l128_nocross 1 dv/cpr/perf test BUILDS=nocross"
+  "perf:notrk_ber build:l128_notrk 1 dv/cpr/perf test BUILDS=notrk TESTS=^(ber|slips)_"
+  "perf:notrk_evm build:l128_notrk 1 dv/cpr/perf test BUILDS=notrk EXCLUDE=^(ber|slips)_"
+  "top_wide:l128_noml build:l128_noml 1 dv/cpr/tb test-wide VARIANTS=l128_noml"
+  "top_wide:l128_nocross build:l128_nocross 1 dv/cpr/tb test-wide VARIANTS=l128_nocross"
+  "top_wide:l128_notrk build:l128_notrk 1 dv/cpr/tb test-wide VARIANTS=l128_notrk"
+  "top:l16 - 2 dv/cpr/tb test VARIANTS=l16"
+  "tracker - 2 dv/cpr/unit/tracker test"
+  "stage2 - 2 dv/cpr/unit/stage2 test"
+  "slip - 2 dv/cpr/unit/slip test"
+  "top:l4 - 2 dv/cpr/tb test VARIANTS=l4_noml,l4_nocross,l4_notrk"
+  "window_sum - 2 dv/cpr/unit/window_sum test"
+  "stage1 - 2 dv/cpr/unit/stage1 test"
+  "regs - 2 dv/cpr/unit/regs test"
+  "unwrap - 2 dv/cpr/unit/unwrap test"
+  "model - 1 dv/cpr/model test"
 )
 
 run_suite() {

@@ -19,7 +19,7 @@ stop_at=$(date -d "${STOP_AT:-2100-01-01}" +%s) || exit 1
 
 # builds
 for v in ${variants//,/ }; do
-  if ! make -C "$repo/dv/tb" --no-print-directory -s build VARIANT="$v" BUILD_ROOT="$build/tb" \
+  if ! make -C "$repo/dv/cpr/tb" --no-print-directory -s build VARIANT="$v" BUILD_ROOT="$build/tb" \
     JOBS="$jobs"; then
     echo "$v soak - FAIL build"
     exit 1

@@ -16,7 +16,7 @@ if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
 fi
 
 units=(u_regs u_ingress u_freq_tracker u_stage1 u_unwrap u_stage2 u_slip)
-sources=$(for f in $(cat rtl/lth_cpr.f); do printf "%s " "$repo/$f"; done)
+sources=$(for f in $(cat rtl/cpr/lth_cpr.f); do printf "%s " "$repo/$f"; done)
 sources+=$(for f in syn/lane/lth_lane_*.sv; do printf "%s " "$repo/$f"; done)
 
 mkdir -p "$out"

@@ -20,7 +20,7 @@ for top in "${blocks[@]}"; do
 export PLATFORM = asap7
 export DESIGN_NAME = $top
 export DESIGN_NICKNAME = $top
-export VERILOG_FILES = $(for f in $(cat rtl/lth_cpr.f); do [ -f "$f" ] && printf "%s " "$repo/$f"; done) $repo/syn/lane/$top.sv
+export VERILOG_FILES = $(for f in $(cat rtl/cpr/lth_cpr.f); do [ -f "$f" ] && printf "%s " "$repo/$f"; done) $repo/syn/lane/$top.sv
 export SDC_FILE = $repo/syn/lane/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

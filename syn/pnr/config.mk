@@ -39,7 +39,7 @@ export DESIGN_NAME = $(pnr_top_$(PNR_DESIGN))
 export DESIGN_NICKNAME = $(PNR_DESIGN)
 export VERILOG_TOP_PARAMS = $(pnr_params_$(PNR_DESIGN))
 
-export VERILOG_FILES = $(addprefix $(PNR_REPO)/,$(shell cat $(PNR_REPO)/rtl/lth_cpr.f)) \
+export VERILOG_FILES = $(addprefix $(PNR_REPO)/,$(shell cat $(PNR_REPO)/rtl/cpr/lth_cpr.f)) \
 	$(wildcard $(PNR_REPO)/syn/lane/$(DESIGN_NAME).sv)
 export SDC_FILE = $(PNR_DIR)/constraint.sdc
 

@@ -1,4 +1,0 @@
-`verilator_config
-// Coverage builds count the RTL without its checkers, and the cover groups
-coverage_off -file "*/dv/*"
-coverage_off -file "*/rtl/checkers/*"

@@ -1,0 +1,4 @@
+`verilator_config
+// Coverage builds count the RTL without its checkers, and the cover groups
+coverage_off -file "*/dv/*"
+coverage_off -file "*/rtl/cpr/checkers/*"

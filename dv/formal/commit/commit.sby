@@ -1,16 +1,0 @@
-# Unbounded proof of the configuration commit of lth_regs at LANES = 4
-[options]
-mode prove
-
-[engines]
-abc pdr
-
-[script]
-read_slang --top commit_formal -G LANES=4 lth_pkg.sv lth_regs_stats.sv lth_regs.sv commit_formal.sv
-prep -top commit_formal
-
-[files]
-../../../rtl/lth_pkg.sv
-../../../rtl/lth_regs_stats.sv
-../../../rtl/lth_regs.sv
-commit_formal.sv

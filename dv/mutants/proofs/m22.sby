@@ -1,26 +1,0 @@
-# Unbounded proof that the two valid copies read by mutant m22 and by the
-# original line are equal in every reachable state (stage 2 without ML, LANES = 4)
-[options]
-mode prove
-
-[engines]
-abc pdr
-
-[script]
-read_slang --top m22_formal -G LANES=4 lth_pkg.sv lth_beat_hold.sv lth_delay_mem.sv lth_norm.sv lth_cordic_stages.sv lth_cordic_rotate.sv lth_cordic_paired.sv lth_window_sum.sv lth_slicer.sv lth_slicer_thresholds.sv lth_stage2_cfg.sv lth_stage2.sv m22_formal.sv
-prep -top m22_formal
-
-[files]
-../../../rtl/lth_pkg.sv
-../../../rtl/lth_beat_hold.sv
-../../../rtl/lth_delay_mem.sv
-../../../rtl/lth_norm.sv
-../../../rtl/lth_cordic_stages.sv
-../../../rtl/lth_cordic_rotate.sv
-../../../rtl/lth_cordic_paired.sv
-../../../rtl/lth_window_sum.sv
-../../../rtl/lth_slicer.sv
-../../../rtl/lth_slicer_thresholds.sv
-../../../rtl/lth_stage2_cfg.sv
-../../../rtl/lth_stage2.sv
-m22_formal.sv

@@ -1,3 +1,0 @@
-`verilator_config
-// The package holds the full set of formats and constants; each build uses a subset
-lint_off -rule UNUSEDPARAM -file "*rtl/lth_pkg.sv"

@@ -49,12 +49,12 @@ symbols, hard decisions and per-symbol phases.
 - Build options `HAS_ML`, `HAS_CROSS` and `HAS_TRACKER`, and `LANES` as a
   power of two from 4 to 128, which the top checks at elaboration.
 
-The specification is `doc/interface.rst`. Its section Link settings gives the
+The specification is `doc/cpr/interface.rst`. Its section Link settings gives the
 weight table, `RSHIFT` and windows that software loads for each format: the
 fourth-harmonic amplitude table for 16QAM and the mean-to-variance table for
-32, 64 and 128QAM. The design is described in `doc/architecture.rst`, the
-design review is `doc/design_review.rst`, the proofs are in `doc/formal.rst`
-and the mutants in `doc/mutants.rst`.
+32, 64 and 128QAM. The design is described in `doc/cpr/architecture.rst`, the
+design review is `doc/cpr/design_review.rst`, the proofs are in `doc/cpr/formal.rst`
+and the mutants in `doc/cpr/mutants.rst`.
 
 ## Release 1.0
 
@@ -81,12 +81,12 @@ be on the path.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang `-Wextra` on the four shipped builds at `LANES = 128`, with the checkers bound; waivers in `rtl/lint/waivers.vlt` and the Makefile carry their reasons |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the four shipped builds at `LANES = 128`, with the checkers bound; waivers in `rtl/cpr/lint/waivers.vlt` and the Makefile carry their reasons |
 | `make elab` | Yosys elaboration of the four builds at `LANES = 16`, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | Model self-test, unit testbenches, and the top-level and performance tests at `LANES = 16`, `4` and `128` in all four builds; the top-level and performance tests of a build share one binary, and the `LANES = 128` builds verilate each per-lane block once (`dv/tb/hier.vlt`) |
-| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover groups, merged over the unit tests and the top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, exclusions in `dv/coverage/exclusions.txt`) |
-| `make formal` | The SymbiYosys proofs of `doc/formal.rst`, every proof and task side by side |
-| `make mutants` | The 30 planted faults of `dv/mutants/mutants.tsv` against their tests, and the proof behind the one waived row |
+| `make test` | Model self-test, unit testbenches, and the top-level and performance tests at `LANES = 16`, `4` and `128` in all four builds; the top-level and performance tests of a build share one binary, and the `LANES = 128` builds verilate each per-lane block once (`dv/cpr/tb/hier.vlt`) |
+| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover groups, merged over the unit tests and the top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, exclusions in `dv/cpr/coverage/exclusions.txt`) |
+| `make formal` | The SymbiYosys proofs of `doc/cpr/formal.rst`, every proof and task side by side |
+| `make mutants` | The 30 planted faults of `dv/cpr/mutants/mutants.tsv` against their tests, and the proof behind the one waived row |
 | `make synth` | Synthesis on ASAP7 and timing at the slow corner, 480 MHz, of the jobs in `syn/synth_jobs.txt` (not in CI; two of the four top-level jobs have finished, see known issues) |
 | `make synth-lane` | One-lane synthesis and timing of the datapath blocks (not in CI) |
 | `make pnr` | Layout of the units with the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, checked by `scripts/pnr_check.py` (not in CI; see the layout table and the known issues) |
@@ -95,10 +95,10 @@ be on the path.
 ## Measured results
 
 Every top-level test compares every output beat bit for bit with the C++
-reference model in `dv/model` and checks the latency rule on every beat.
+reference model in `dv/cpr/model` and checks the latency rule on every beat.
 Unless a row says otherwise, the figures below were measured by the target
 named in the row in one run of `.ci/run` on this revision's RTL and tests.
-The commits after that run change the README, the way `dv/tb/perf.mk` maps a
+The commits after that run change the README, the way `dv/cpr/tb/perf.mk` maps a
 build to its testbench variant, and the start and stop of two tracker tests.
 Seven performance cases over the four builds (on that run's binaries) and
 `trk_lock80`, `trk_lock_thr` and `trk_scaled_pos` were run again after them
@@ -112,11 +112,11 @@ with the same verdicts.
 | Unit testbenches and model self-test (`make test`) | 152 of 152 pass (model 21, registers 70, tracker 30, unwrapper 9, slip 8, stage 2 6, window sum 6, stage 1 2) |
 | Performance tests (`make test`, tables below) | 17 of 17 pass in the default build, 11 of 11 in the build without cross slicing and 17 of 17 in the build without the tracker; the build without the ML stage passes 9 of 17, and its 8 misses are known failures |
 | Latency, checked on every beat of every top-level test (`make test`) | 54 cycles (`LATENCY`) with continuous input |
-| Proofs (`make formal`) | 14 of 14 tasks pass, all unbounded; times and methods in `doc/formal.rst` |
+| Proofs (`make formal`) | 14 of 14 tasks pass, all unbounded; times and methods in `doc/cpr/formal.rst` |
 | Line coverage of `rtl/` (`make coverage`) | 555 of 555 (100%) |
 | Branch coverage of `rtl/` (`make coverage`) | 424 of 428 (99.1%) |
 | Test plan cover bins (`make coverage`) | 61 of 62; `CNT_SAT` is a known miss |
-| Mutants (`make mutants`) | 29 of 30 killed; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/mutants.rst`) |
+| Mutants (`make mutants`) | 29 of 30 killed; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/cpr/mutants.rst`) |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores | passed in 83 minutes (4,977 s), with a layout, two synthesis jobs and other test runs beside it (see known issues) |
 | Gate-level checks (`make gate`) on the 439,356-cell netlist of the default build at `LANES = 4` | both flop types used match the platform's models, `mods` seed 2 passes with 382 beats compared against the model, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X. The netlist was synthesized from this revision's RTL without the elaboration check of `LANES`, which adds no logic (27 minutes, the whole run 50 minutes and 4.7 GB), and the checks were run again on it with this revision's scripts (`GATE_PREBUILT`, 20 minutes). The gate flow maps each module on its own without the flow's adder map and flattens the result, so it has fewer cells than job `cpr_default_4` |
 
@@ -131,7 +131,7 @@ point. Its standard deviation is 5,249, 1,909, 1,318 and 392 for 16, 32, 64 and
 against the reset `LOCK_THR` of 30,000.
 
 Targets of the requirements, default build at `LANES = 128`, measured by the
-`perf` suite of `make test` (`dv/perf`, cases in `dv/tests/cases/perf_tests.txt`):
+`perf` suite of `make test` (`dv/cpr/perf`, cases in `dv/cpr/tests/cases/perf_tests.txt`):
 
 | Target | Test | Measured | Verdict |
 | --- | --- | --- | --- |
@@ -261,13 +261,13 @@ its detailed route peaked at 13.9 GB.
 ## Known issues
 
 Failing tests stay in the suite and are listed in
-`dv/tests/known_failures.txt`, so that they do not fail CI. A listed test that
+`dv/cpr/tests/known_failures.txt`, so that they do not fail CI. A listed test that
 passes, or a listed bin that is hit, fails the run until its line is removed.
 
 | Issue | Reason or best figure |
 | --- | --- |
 | The build without the ML stage misses the 1-LSB invariant, the EVM target for 16, 32 and 128QAM and the erfc check for 16QAM | `const_phase_noml_*` at `LANES = 128`: worst 538, 7, 10 and 12 LSB against the sample phase for 16, 32, 64 and 128QAM (rms against the applied angle 99.6, 2.8, 2.2 and 4.5 LSB). 16QAM loads the fourth-harmonic table, whose middle ring biases stage 1 alone; with the mean-to-variance table a run of the C++ model outside the make targets gave 8 LSB, but that table raised the stage-1 cycle-slip rate of the default build at N1 = 17. The other formats keep only the diagonal rings, so stage 1 sees the rounding of those few points, and its 10-bit term angle steps in 4 output LSBs. The same phase error costs output SNR at zero linewidth: `evm_noml_*` measured -0.497, -0.101, -0.046 and -1.205 dB against the 0.1 dB target, and `erfc_noml_16qam` 704 errors against the interval 115 to 197. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
-| Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/tests/known_failures.txt` |
+| Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/cpr/tests/known_failures.txt` |
 | Four branches count as uncovered | two `if` arms of `lth_cordic_rotate.sv` that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return`. The saturating arm of the statistics counters in `lth_regs_stats.sv` needs a counter at 2**32 - 1, as `CNT_SAT` does. The clamp in `select_copies` of `lth_window_sum.sv` is not taken at any size that the coverage run simulates |
 | Full-size synthesis and the reduced builds (`make synth`) | the whole block at 128 lanes is several million cells and does not fit one Yosys run in this machine's memory, so the top is synthesized at `LANES = 4`, and the shared logic at full size block by block. `cpr_default_4` (+303.3 ps) and `cpr_no_ml_4` (+356.9 ps) finished. Each top job holds 2.3 to 3.5 GB in Yosys and takes 45 minutes to 1 hour 47 minutes on a loaded machine, and two at once passed 8 GB, so the jobs run one at a time beside the layouts. `cpr_no_cross_4` and `cpr_no_tracker_4` were running when this revision was committed and have no figures here, and the 128-lane stage-1 window sum has not been run |
 | Synthesis slack varies between runs of the same RTL (`make synth`) | the slip corrector's stage-46 phase sum measured -209.1 ps and +186.3 ps in two runs of the old RTL. With `base + lane * W` registered from the cycle-44 NCO words it measured +390.1 ps in one run of `slip_4`, and +448.7 ps inside `cpr_default_4` on the old RTL, so one run per change is thin evidence |
@@ -280,7 +280,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | Windows one symbol longer than the operating points | the reference documents give N1 = 16, 60, 50 and 220, and a centered window must be odd, so the specification's Link settings and the tests use 17, 61, 51 and 221 |
 | Latency across gaps | with continuous input every beat leaves 54 cycles after it entered, but the last two beats before a gap in `in_valid` wait for the gap to end, because both windows are centered and need the symbols after them |
 | The m22 waiver is proved by SymbiYosys, not eqy | eqy did not finish within five minutes, and matches state by name, so the equality of the two valid copies that makes m22 equivalent cannot be seen by its partitions |
-| Tracker pull-in tests at `LANES = 4` need the scaled gains | pull-in at four lanes runs as `trk_scaled_pos` and `trk_scaled_neg` with the specification's rule (`KI = 8`, `KP = 0`, 6,400 beats, from +/-27,307). `trk_pullin_pos` and `_neg` run at `LANES = 16` only, because their gains become `KI = 6`, `KP = 3` at four lanes, where the proportional path passes the noisy slope of 4 symbols into W (W at 28,704, 24,678 and -25,565 after 1,600 beats for seeds 61, 12 and 13, `make -C dv/tb run VARIANT=l4_noml`) |
+| Tracker pull-in tests at `LANES = 4` need the scaled gains | pull-in at four lanes runs as `trk_scaled_pos` and `trk_scaled_neg` with the specification's rule (`KI = 8`, `KP = 0`, 6,400 beats, from +/-27,307). `trk_pullin_pos` and `_neg` run at `LANES = 16` only, because their gains become `KI = 6`, `KP = 3` at four lanes, where the proportional path passes the noisy slope of 4 symbols into W (W at 28,704, 24,678 and -25,565 after 1,600 beats for seeds 61, 12 and 13, `make -C dv/cpr/tb run VARIANT=l4_noml`) |
 | One serial slip vote for the proof and the checker | `slip_vote_formal.sv` and `lth_slip_scan_checker.sv` now share `lth_slip_vote_serial.sv`, so a fault in that reference would no longer show as a disagreement between two copies |
-| Known-failure list | only the top-level, full-width and performance suites and the cover bins can be listed, because a line must name a case in `dv/tests/cases`; a failing unit or model test cannot be listed and fails CI |
+| Known-failure list | only the top-level, full-width and performance suites and the cover bins can be listed, because a line must name a case in `dv/cpr/tests/cases`; a failing unit or model test cannot be listed and fails CI |
 | The tracker copy proof has no simulation form | `copies_tracker` compares two trackers side by side; in simulation only the marked preload is asserted |
