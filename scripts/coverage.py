@@ -201,7 +201,7 @@ def analyse(merged):
             bins[name] = bins.get(name, 0) + count
             continue
         path = relative(fields["f"])
-        if not path.startswith("rtl/") or path.startswith("rtl/cpr/checkers/"):
+        if not path.startswith("rtl/") or "/checkers/" in path:
             continue
         if kind not in ("line", "branch"):
             errors.append(f"{path}: point of unknown type {kind}")

@@ -1,6 +1,6 @@
 rtl/cpr/lth_pkg.sv
 rtl/cpr/lth_beat_hold.sv
-rtl/cpr/lth_delay_mem.sv
+rtl/common/lth_delay_mem.sv
 rtl/cpr/lth_norm.sv
 rtl/cpr/lth_trig_rom.sv
 rtl/cpr/lth_cordic_stages.sv

@@ -1,5 +1,5 @@
 rtl/cpr/checkers/lth_beat_hold_checker.sv
-rtl/cpr/checkers/lth_delay_mem_checker.sv
+rtl/common/checkers/lth_delay_mem_checker.sv
 rtl/cpr/checkers/lth_ingress_checker.sv
 rtl/cpr/checkers/lth_unwrap_checker.sv
 rtl/cpr/checkers/lth_window_sum_checker.sv

@@ -45,7 +45,7 @@ link: prep -top link_formal
 ../../../../rtl/cpr/lth_freq_tracker.sv
 ../../../../rtl/cpr/lth_regs_stats.sv
 ../../../../rtl/cpr/lth_regs.sv
-../../../../rtl/cpr/lth_delay_mem.sv
+../../../../rtl/common/lth_delay_mem.sv
 ../../../../rtl/cpr/lth_ingress.sv
 stage1_copy_formal.sv
 stage2_copy_formal.sv

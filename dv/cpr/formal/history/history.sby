@@ -29,7 +29,7 @@ ingress: prep -top ingress_formal
 [files]
 ../../../../rtl/cpr/lth_pkg.sv
 ../../../../rtl/cpr/lth_beat_hold.sv
-../../../../rtl/cpr/lth_delay_mem.sv
+../../../../rtl/common/lth_delay_mem.sv
 ../../../../rtl/cpr/lth_ingress.sv
 beat_hold_formal.sv
 delay_mem_formal.sv

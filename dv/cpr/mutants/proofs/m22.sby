@@ -13,7 +13,7 @@ prep -top m22_formal
 [files]
 ../../../../rtl/cpr/lth_pkg.sv
 ../../../../rtl/cpr/lth_beat_hold.sv
-../../../../rtl/cpr/lth_delay_mem.sv
+../../../../rtl/common/lth_delay_mem.sv
 ../../../../rtl/cpr/lth_norm.sv
 ../../../../rtl/cpr/lth_cordic_stages.sv
 ../../../../rtl/cpr/lth_cordic_rotate.sv

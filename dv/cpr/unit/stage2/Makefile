@@ -10,7 +10,7 @@ COVERAGE_DIR ?=
 
 RTL := $(ROOT)/rtl/cpr/lth_pkg.sv \
        $(ROOT)/rtl/cpr/lth_beat_hold.sv \
-       $(ROOT)/rtl/cpr/lth_delay_mem.sv \
+       $(ROOT)/rtl/common/lth_delay_mem.sv \
        $(ROOT)/rtl/cpr/lth_norm.sv \
        $(ROOT)/rtl/cpr/lth_window_sum.sv \
        $(ROOT)/rtl/cpr/lth_cordic_stages.sv \
