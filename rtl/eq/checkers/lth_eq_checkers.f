@@ -1,0 +1,1 @@
+rtl/common/checkers/lth_delay_mem_checker.sv
