@@ -1,0 +1,34 @@
+REPO_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD_DIR ?= $(REPO_DIR)/build/eq_model
+MODEL_DIR := $(REPO_DIR)/dv/eq/model
+
+CXX ?= g++
+CXXFLAGS ?= -O2 -std=c++17 -Wall -Wextra -Werror
+SVDPI_DIR ?= $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+
+SOURCES := $(MODEL_DIR)/lth_eq_model.cpp $(MODEL_DIR)/test_model.cpp
+HEADERS := $(MODEL_DIR)/lth_eq_model.h
+
+.PHONY: all test dpi clean
+
+all: $(BUILD_DIR)/test_model $(BUILD_DIR)/lth_eq_model_dpi.o
+
+$(BUILD_DIR)/test_model: $(SOURCES) $(HEADERS)
+	@mkdir -p $(BUILD_DIR)
+	$(CXX) $(CXXFLAGS) -I$(MODEL_DIR) -o $@ $(SOURCES)
+
+# The wrappers are compiled here only to keep them warning-free; the testbench links its own copy
+$(BUILD_DIR)/lth_eq_model_dpi.o: $(MODEL_DIR)/lth_eq_model_dpi.cpp $(HEADERS)
+	@mkdir -p $(BUILD_DIR)
+	@test -f $(SVDPI_DIR)/svdpi.h || { echo "svdpi.h not found in $(SVDPI_DIR)"; exit 1; }
+	$(CXX) $(CXXFLAGS) -I$(MODEL_DIR) -I$(SVDPI_DIR) -c -o $@ $<
+
+dpi: $(BUILD_DIR)/lth_eq_model_dpi.o
+
+# A self-test that does not build or crashes still prints a closing line
+test: $(BUILD_DIR)/lth_eq_model_dpi.o
+	@$(MAKE) --no-print-directory $(BUILD_DIR)/test_model || { echo "model: 0 passed, 1 failed"; exit 1; }
+	@$(BUILD_DIR)/test_model || { status=$$?; [ $$status -eq 1 ] || echo "model: 0 passed, 1 failed"; exit 1; }
+
+clean:
+	rm -rf $(BUILD_DIR)/test_model $(BUILD_DIR)/lth_eq_model_dpi.o
