@@ -1,0 +1,188 @@
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <vector>
+
+#include "lth_eq_model.h"
+#include "svdpi.h"
+
+namespace {
+
+std::unique_ptr<lth_eq::Model> model;
+std::unique_ptr<lth_eq::Plant> plant;
+std::unique_ptr<lth_eq::SnrMeter> meter;
+lth_eq::Beat last;
+int plant_lanes = 0;
+
+lth_eq::Model& get() {
+  if (!model) model = std::make_unique<lth_eq::Model>(128);
+  return *model;
+}
+
+// A short array would write past the caller's storage, so we stop the simulation instead
+void need(const svOpenArrayHandle h, int count, const char* what) {
+  if (svSize(h, 1) < count) {
+    std::fprintf(stderr, "lth_eq_model: %s has %d elements, %d needed\n", what, svSize(h, 1), count);
+    std::abort();
+  }
+}
+
+int* int_at(const svOpenArrayHandle h, int i) { return static_cast<int*>(svGetArrElemPtr1(h, i)); }
+
+double* real_at(const svOpenArrayHandle h, int i) { return static_cast<double*>(svGetArrElemPtr1(h, i)); }
+
+}  // namespace
+
+extern "C" {
+
+void lth_eq_model_init(int lanes) {
+  model = std::make_unique<lth_eq::Model>(lanes);
+}
+
+// words: ADAPT, STEP, NTAPS, PERIOD, MONITOR, XCORR_THR, RING[0..63] as register images
+void lth_eq_model_commit(const svOpenArrayHandle words, int init) {
+  need(words, 70, "configuration");
+  lth_eq::Config c;
+  const int adapt = *int_at(words, 0);
+  const int step = *int_at(words, 1);
+  c.adapt_h = adapt & 1;
+  c.adapt_j = (adapt >> 1) & 1;
+  c.phase_en = (adapt >> 2) & 1;
+  c.mu_h = step & 0x3F;
+  c.mu_j = (step >> 8) & 0x3F;
+  c.mu_p = (step >> 16) & 0x1F;
+  c.ring_shift = (step >> 24) & 0xF;
+  c.ntaps = *int_at(words, 2) & 0x3F;
+  c.period = *int_at(words, 3) & 0xFFFF;
+  c.mon_block = *int_at(words, 4) & 0xF;
+  c.xcorr_thr = static_cast<uint32_t>(*int_at(words, 5));
+  for (int i = 0; i < lth_eq::kRingEntries; ++i) c.ring[static_cast<size_t>(i)] = *int_at(words, 6 + i) & 0xFFFFF;
+  get().commit(c, init != 0);
+}
+
+// smp[((p * 2 * LANES) + i) * 2 + 0] = re, + 1 = im; sym likewise with LANES a polarization
+void lth_eq_model_push(const svOpenArrayHandle smp, const svOpenArrayHandle sym) {
+  lth_eq::Model& m = get();
+  const int lanes = m.geometry().lanes;
+  need(smp, 8 * lanes, "sample array");
+  need(sym, 4 * lanes, "symbol array");
+  std::vector<lth_eq::Ci> in[lth_eq::kPols];
+  for (int p = 0; p < lth_eq::kPols; ++p) {
+    in[p].resize(static_cast<size_t>(2 * lanes));
+    for (int i = 0; i < 2 * lanes; ++i)
+      in[p][i] = {*int_at(smp, (p * 2 * lanes + i) * 2), *int_at(smp, (p * 2 * lanes + i) * 2 + 1)};
+  }
+  last = m.push(in);
+  for (int p = 0; p < lth_eq::kPols; ++p)
+    for (int l = 0; l < lanes; ++l) {
+      *int_at(sym, (p * lanes + l) * 2) = static_cast<int>(last.sym[p][l].re);
+      *int_at(sym, (p * lanes + l) * 2 + 1) = static_cast<int>(last.sym[p][l].im);
+    }
+}
+
+// The real path's symbols of the last pushed beat, same layout
+void lth_eq_model_last_real(const svOpenArrayHandle sym) {
+  const int lanes = get().geometry().lanes;
+  need(sym, 4 * lanes, "real symbol array");
+  for (int p = 0; p < lth_eq::kPols; ++p)
+    for (int l = 0; l < lanes && l < static_cast<int>(last.sym_real[p].size()); ++l) {
+      *real_at(sym, (p * lanes + l) * 2) = last.sym_real[p][l].real();
+      *real_at(sym, (p * lanes + l) * 2 + 1) = last.sym_real[p][l].imag();
+    }
+}
+
+// regs: J_A_RE, J_A_IM, J_B_RE, J_B_IM, MON_POW_X, MON_POW_Y, MON_ERR_X, MON_ERR_Y,
+// MON_XCORR, CNT_UPDATES, CNT_SAT_X, CNT_SAT_Y, STICKY, INIT_PENDING, beats
+void lth_eq_model_regs(const svOpenArrayHandle regs) {
+  need(regs, 15, "register array");
+  const lth_eq::State& s = get().state();
+  const int v[15] = {static_cast<int>(s.ja.re), static_cast<int>(s.ja.im), static_cast<int>(s.jb.re),
+                     static_cast<int>(s.jb.im), static_cast<int>(s.mon_pow[0]), static_cast<int>(s.mon_pow[1]),
+                     static_cast<int>(s.mon_err[0]), static_cast<int>(s.mon_err[1]),
+                     static_cast<int>(s.mon_xcorr), static_cast<int>(s.cnt_updates),
+                     static_cast<int>(s.cnt_sat[0]), static_cast<int>(s.cnt_sat[1]), static_cast<int>(s.sticky),
+                     s.init_pending ? 1 : 0, static_cast<int>(s.beats)};
+  for (int i = 0; i < 15; ++i) *int_at(regs, i) = v[i];
+}
+
+void lth_eq_model_load_tap(int filter, int index, int re, int im) { get().load_tap(filter, index, re, im); }
+
+// set 0 the working taps, 1 the load set
+void lth_eq_model_tap(int set, int filter, int index, int* re, int* im) {
+  const lth_eq::Ci t = set ? get().load_tap_value(filter, index) : get().working_tap(filter, index);
+  *re = static_cast<int>(t.re);
+  *im = static_cast<int>(t.im);
+}
+
+void lth_eq_model_clear_counters() { get().clear_counters(); }
+
+void lth_eq_model_clear_sticky(int mask) { get().clear_sticky(static_cast<uint32_t>(mask)); }
+
+// Plant with its SNR meter
+void lth_eq_plant_init(int lanes, int modulation, int seed, double dgd, double pmd_angle, double sop_rate,
+                       double sop_start, int sop_after_delay, double freq_offset, double linewidth,
+                       double esn0_db, double scale) {
+  lth_eq::PlantConfig c;
+  c.lanes = lanes;
+  c.modulation = modulation;
+  c.seed = static_cast<uint64_t>(seed);
+  c.dgd = dgd;
+  c.pmd_angle = pmd_angle;
+  c.sop_rate = sop_rate;
+  c.sop_start = sop_start;
+  c.sop_after_delay = sop_after_delay != 0;
+  c.freq_offset = freq_offset;
+  c.linewidth = linewidth;
+  c.noise = esn0_db < 99.0;
+  c.esn0_db = esn0_db;
+  c.scale = scale;
+  plant = std::make_unique<lth_eq::Plant>(c);
+  meter = std::make_unique<lth_eq::SnrMeter>();
+  plant_lanes = lanes;
+}
+
+void lth_eq_plant_beat(const svOpenArrayHandle smp) {
+  if (!plant) {
+    std::fprintf(stderr, "lth_eq_plant_beat: no plant\n");
+    std::abort();
+  }
+  need(smp, 8 * plant_lanes, "sample array");
+  std::vector<lth_eq::Ci> out[lth_eq::kPols];
+  plant->beat(out);
+  const std::vector<lth_eq::cplx> sent[lth_eq::kPols] = {plant->sent(0), plant->sent(1)};
+  meter->sent(sent);
+  for (int p = 0; p < lth_eq::kPols; ++p)
+    for (int i = 0; i < 2 * plant_lanes; ++i) {
+      *int_at(smp, (p * 2 * plant_lanes + i) * 2) = static_cast<int>(out[p][i].re);
+      *int_at(smp, (p * 2 * plant_lanes + i) * 2 + 1) = static_cast<int>(out[p][i].im);
+    }
+}
+
+// Output symbols in beat order, layout of lth_eq_model_push
+void lth_eq_snr_received(const svOpenArrayHandle sym) {
+  if (!meter) return;
+  need(sym, 4 * plant_lanes, "symbol array");
+  std::vector<lth_eq::cplx> rx[lth_eq::kPols];
+  for (int p = 0; p < lth_eq::kPols; ++p)
+    for (int l = 0; l < plant_lanes; ++l)
+      rx[p].emplace_back(*int_at(sym, (p * plant_lanes + l) * 2), *int_at(sym, (p * plant_lanes + l) * 2 + 1));
+  meter->received(rx);
+}
+
+// SNR of the next complete block in dB; returns 0 when none is ready
+int lth_eq_snr_block(double* snr_db) {
+  if (!meter) return 0;
+  const lth_eq::SnrResult r = meter->next_block();
+  if (!r.valid) return 0;
+  *snr_db = r.snr_db;
+  return 1;
+}
+
+// kind 0 constant modulus, 1 radius directed
+void lth_eq_ring(int kind, int modulation, double scale, int ring_shift, const svOpenArrayHandle ring) {
+  need(ring, lth_eq::kRingEntries, "ring array");
+  const auto table = kind == 0 ? lth_eq::ring_cma(modulation, scale, ring_shift)
+                               : lth_eq::ring_rd(modulation, scale, ring_shift);
+  for (int i = 0; i < lth_eq::kRingEntries; ++i) *int_at(ring, i) = table[static_cast<size_t>(i)];
+}
+}
