@@ -1,0 +1,100 @@
+# Top-level testbench of the equalizer: Verilator builds per variant and the test list
+
+REPO_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+TB_DIR := $(REPO_DIR)/dv/eq/tb
+MODEL_DIR := $(REPO_DIR)/dv/eq/model
+CASES ?= $(REPO_DIR)/dv/eq/tests/cases/top_tests.txt
+WIDE_CASES := $(REPO_DIR)/dv/eq/tests/cases/top_tests_l128.txt
+
+VERILATOR ?= verilator
+OPT ?= -O0
+COPT ?= -O1
+JOBS ?= 2
+VARIANT ?= l16
+BUILD_ROOT ?= $(REPO_DIR)/build/eq_tb
+BUILD_DIR ?= $(BUILD_ROOT)/$(VARIANT)
+DUT_F ?= $(REPO_DIR)/rtl/eq/lth_eq.f
+CHECKERS_F ?= $(REPO_DIR)/rtl/eq/checkers/lth_eq_checkers.f
+CHECKERS ?= $(addprefix $(REPO_DIR)/,$(shell cat $(CHECKERS_F) 2>/dev/null | grep -v '^\s*$$'))
+TEST ?= identity
+SEED ?= 1
+export TMPDIR ?= /tmp
+
+# Variants: LANES
+params_l8 := 8
+params_l16 := 16
+params_l128 := 128
+PARAMS := $(params_$(VARIANT))
+ifeq ($(PARAMS),)
+$(error unknown VARIANT $(VARIANT))
+endif
+
+VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+	-Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-DECLFILENAME \
+	--top-module lth_eq_tb_top --timescale 1ns/1ps -j $(JOBS) -MAKEFLAGS "OPT_FAST=$(OPT) OPT_SLOW=-O0" \
+	-CFLAGS "-std=c++17 $(COPT) -I$(MODEL_DIR)" -I$(TB_DIR) -GLANES=$(PARAMS)
+
+SIM := $(BUILD_DIR)/Vlth_eq_tb_top
+RTL_SOURCES := $(addprefix $(REPO_DIR)/,$(shell cat $(DUT_F) 2>/dev/null | grep -v '^\s*$$'))
+TB_SOURCES := $(MODEL_DIR)/lth_eq_model_dpi_pkg.sv $(TB_DIR)/lth_eq_tb_top.sv $(TB_DIR)/lth_eq_tests.sv
+MODEL_SOURCES := $(MODEL_DIR)/lth_eq_model.cpp $(MODEL_DIR)/lth_eq_model_dpi.cpp
+
+.PHONY: build run test test-wide clean
+
+build: $(SIM)
+
+# A missing RTL file fails the build instead of dropping out of the list
+$(SIM): $(RTL_SOURCES) $(CHECKERS) $(TB_SOURCES) $(MODEL_SOURCES) $(MODEL_DIR)/lth_eq_model.h
+	@mkdir -p $(BUILD_DIR)
+	cd $(REPO_DIR) && nice -n 10 $(VERILATOR) $(VFLAGS) --Mdir $(BUILD_DIR) \
+		-f $(DUT_F) $(CHECKERS) $(MODEL_DIR)/lth_eq_model_dpi_pkg.sv $(TB_DIR)/lth_eq_tb_top.sv \
+		$(MODEL_SOURCES) > $(BUILD_DIR)/build.log 2>&1 \
+		|| { tail -40 $(BUILD_DIR)/build.log; exit 1; }
+
+run: $(SIM)
+	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS)
+
+# One line per test in the case list: variant, test, seed. VARIANTS picks some
+# variants of the list, separated by commas.
+VARIANTS ?=
+comma := ,
+VARIANT_LIST = $(subst $(comma), ,$(VARIANTS))
+LOG_DIR ?= $(BUILD_ROOT)/logs
+TIMEOUT ?= 1800
+
+test:
+	@mkdir -p $(LOG_DIR)
+	@variants=$$(grep -v '^\s*#' $(CASES) | awk 'NF {print $$1}' | sort -u); \
+	if [ -n "$(VARIANTS)" ]; then \
+		variants=$$(for v in $$variants; do case " $(VARIANT_LIST) " in *" $$v "*) echo $$v;; esac; done); \
+		[ -n "$$variants" ] || { echo "FAIL: no case of $(VARIANT_LIST) in $(CASES)"; echo "top: 0 passed, 1 failed"; exit 1; }; \
+	fi; \
+	variants=$$(echo $$variants); \
+	failed_builds=""; \
+	for v in $$variants; do \
+		$(MAKE) --no-print-directory -s build VARIANT=$$v JOBS=$(JOBS) || failed_builds="$$failed_builds $$v"; \
+	done; \
+	grep -v '^\s*#' $(CASES) | awk 'NF' | while read v t s; do \
+		case " $$variants " in *" $$v "*) ;; *) continue;; esac; \
+		log=$(LOG_DIR)/$$v.$$t.$$s.log; \
+		case " $$failed_builds " in *" $$v "*) echo "TEST $$t seed $$s: FAIL (build $$v)" > $$log; \
+			echo "$$v $$t $$s FAIL build"; continue;; esac; \
+		if timeout $(TIMEOUT) $(BUILD_ROOT)/$$v/Vlth_eq_tb_top +verilator+rand+reset+2 +verilator+seed+$$s \
+			+TEST=$$t +SEED=$$s > $$log 2>&1 && grep -q "^TEST $$t seed $$s: PASS" $$log; then \
+			echo "$$v $$t $$s PASS"; \
+		else \
+			echo "$$v $$t $$s FAIL"; grep -m1 "^FAIL\|Error\|error" $$log | sed 's/^/  /'; \
+		fi; \
+	done | tee $(LOG_DIR)/summary.txt; \
+	passed=$$(grep -c "^[^ ].* PASS$$" $(LOG_DIR)/summary.txt); \
+	failed=$$(grep -c "^[^ ].* FAIL" $(LOG_DIR)/summary.txt); \
+	if [ $$((passed + failed)) -eq 0 ]; then echo "FAIL: no test ran"; failed=1; fi; \
+	echo "top: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# The LANES = 128 build takes far longer to compile than the whole main list
+test-wide:
+	$(MAKE) --no-print-directory test CASES=$(WIDE_CASES) LOG_DIR=$(BUILD_ROOT)/logs_wide
+
+clean:
+	rm -rf $(BUILD_ROOT)
