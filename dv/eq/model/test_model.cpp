@@ -283,6 +283,61 @@ void test_static_channel() {
   }
 }
 
+// Blind acquisition on a static channel: both paths converge, and the bit-true
+// path's output SNR stays within a small loss of the real path's
+void test_acquisition() {
+  Case c("acquisition_bit_true_vs_real");
+  for (int lanes : {8, 16}) {
+    Model model(lanes);
+    PlantConfig pc;
+    pc.lanes = lanes;
+    pc.modulation = kQam16;
+    pc.dgd = 0.3;
+    pc.pmd_angle = 0.5;
+    pc.sop_start = 1.0;
+    pc.noise = true;
+    pc.esn0_db = 24.0;
+    pc.scale = 180.0;
+    pc.seed = 9;
+    Plant plant(pc);
+    SnrMeter meter_bits;
+    SnrMeter meter_real;
+    Config cfg;
+    cfg.adapt_h = true;
+    cfg.adapt_j = true;
+    cfg.mu_h = 9;
+    cfg.mu_j = 18;
+    cfg.ring_shift = 9;
+    cfg.period = model.geometry().u;
+    cfg.ring = ring_cma(kQam16, 128.0, 9);
+    model.commit(cfg, false);
+    SnrResult bits, real;
+    for (int beat = 0; beat < 10000; ++beat) {
+      if (beat == 6000) {
+        cfg.ring = ring_rd(kQam16, 128.0, 9);
+        model.commit(cfg, false);
+      }
+      std::vector<Ci> smp[kPols];
+      plant.beat(smp);
+      const std::vector<cplx> sent[kPols] = {plant.sent(0), plant.sent(1)};
+      meter_bits.sent(sent);
+      meter_real.sent(sent);
+      const Beat out = model.push(smp);
+      std::vector<cplx> rx[kPols];
+      for (int p = 0; p < kPols; ++p)
+        for (const Ci& y : out.sym[p]) rx[p].emplace_back(y.re, y.im);
+      meter_bits.received(rx);
+      meter_real.received(out.sym_real);
+      for (SnrResult r; (r = meter_bits.next_block()).valid;) bits = r;
+      for (SnrResult r; (r = meter_real.next_block()).valid;) real = r;
+    }
+    c.note("LANES %d: bit-true %.2f dB, real %.2f dB", lanes, bits.snr_db, real.snr_db);
+    c.expect(real.valid && real.snr_db > 20.0, "LANES %d: real path reached %.2f dB", lanes, real.snr_db);
+    c.expect(bits.valid && bits.snr_db > real.snr_db - 1.0, "LANES %d: bit-true path %.2f dB against %.2f dB",
+             lanes, bits.snr_db, real.snr_db);
+  }
+}
+
 // The SNR measurement on AWGN: first symbols with added noise, then the plant's
 // own noise through a matched filter
 void test_snr() {
@@ -401,6 +456,7 @@ int main() {
   test_real_transforms();
   test_identity();
   test_static_channel();
+  test_acquisition();
   test_snr();
   test_commit_mark();
   std::printf("model: %d passed, %d failed\n", cases_passed, cases_failed);
