@@ -67,7 +67,7 @@ test:
 	@variants=$$(grep -v '^\s*#' $(CASES) | awk 'NF {print $$1}' | sort -u); \
 	if [ -n "$(VARIANTS)" ]; then \
 		variants=$$(for v in $$variants; do case " $(VARIANT_LIST) " in *" $$v "*) echo $$v;; esac; done); \
-		[ -n "$$variants" ] || { echo "FAIL: no case of $(VARIANT_LIST) in $(CASES)"; echo "top: 0 passed, 1 failed"; exit 1; }; \
+		[ -n "$$variants" ] || { echo "FAIL: no case of $(VARIANT_LIST) in $(CASES)"; echo "eq_top: 0 passed, 1 failed"; exit 1; }; \
 	fi; \
 	variants=$$(echo $$variants); \
 	failed_builds=""; \
@@ -89,7 +89,7 @@ test:
 	passed=$$(grep -c "^[^ ].* PASS$$" $(LOG_DIR)/summary.txt); \
 	failed=$$(grep -c "^[^ ].* FAIL" $(LOG_DIR)/summary.txt); \
 	if [ $$((passed + failed)) -eq 0 ]; then echo "FAIL: no test ran"; failed=1; fi; \
-	echo "top: $$passed passed, $$failed failed"; \
+	echo "eq_top: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
 # The LANES = 128 build takes far longer to compile than the whole main list

@@ -586,8 +586,8 @@ class lth_eq_tests;
       queue_plant(U / 2);
       write_cfg(c);
       commit();
-      wait_commit(taken + 1);
       run_plant($urandom_range(2 * U, U / 2));
+      wait_commit(taken + 1);
     end
     settle();
     read_state();
@@ -617,7 +617,8 @@ class lth_eq_tests;
     c.xcorr_thr = 10;
     write_cfg(c);
     commit(1);
-    queue_random(U + 4, 512);
+    // The initialization is served within a period and its bank is used U beats later
+    queue_random(2 * U + 8, 512);
     settle();
     reg_write(ADDR_IRQ_MASK, 4'hF);
     read_state();
