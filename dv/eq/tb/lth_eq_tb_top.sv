@@ -169,6 +169,8 @@ module lth_eq_tb_top #(
   bit identity_check;
   int unsigned out_hash[$];
   bit snr_feed;
+  lth_eq_pkg::lth_eq_smp_t [1:0][LANES-1:0] out_last;
+  bit out_seen;
 
   // Stimulus state
   eq_beat stim_q[$];
@@ -383,6 +385,7 @@ module lth_eq_tb_top #(
     last_accept_cycle = -1000000;
     expect_q.delete();
     commit_beats.delete();
+    out_seen = 0;
     for (int i = 0; i < SMP_WORDS; i++) begin
       prev_smp[i] = 0;
     end
@@ -458,6 +461,7 @@ module lth_eq_tb_top #(
     if (!out_valid) begin
       if (expect_q.size() > 0 && expect_q[0].due == cycle)
         report_fail("out_valid", expect_q[0].beat, -1, -1, 1, 0);
+      if (out_seen && out_sym !== out_last) report_fail("out_sym_hold", presented - 1, -1, -1, 0, 1);
       return;
     end
     if (expect_q.size() == 0 || expect_q[0].due != cycle)
@@ -480,6 +484,8 @@ module lth_eq_tb_top #(
       end
     end
     if (snr_feed) lth_eq_snr_received(got);
+    out_last = out_sym;
+    out_seen = 1;
     out_hash.push_back(hash_outputs());
     presented++;
   endfunction
