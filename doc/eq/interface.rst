@@ -403,6 +403,15 @@ Offset  Register          Access Fields
 0x100   ``RING[i]``       RW     [19:0] ``R2``, ``i = 0 .. 63`` at ``0x100 + 4*i``
 ======= ================= ====== =================================================
 
+Every ``CTRL`` write loads ``INIT`` from ``pwdata[1]``, so a ``CTRL`` write
+with ``INIT = 0`` while a commit is pending withdraws the initialization
+request. ``COMMIT`` is set by a write with ``pwdata[0] = 1`` and cleared only
+by the commit. A refused write changes no field of its register, so a
+``TAP_SEL`` write with ``INDEX >= TAPS_MAX`` also keeps ``FILTER`` and
+``SET``. ``irq`` is formed from the ``STICKY`` and ``IRQ_MASK`` registers
+without a further register, so it follows either of them from the cycle after
+the access.
+
 Signed read fields are sign-extended to 32 bits. A write of ``TAP_RE`` or
 ``TAP_IM`` takes bits [23:0].
 
