@@ -336,6 +336,12 @@ class lth_eq_tests;
     expect_read(ADDR_STATUS, 3);
     reg_write(ADDR_CTRL, 32'h0000_0003);
     expect_read(ADDR_STATUS, 3);
+    // A CTRL write with INIT = 0 withdraws the initialization, the commit stays
+    reg_write(ADDR_CTRL, 32'h0000_0100);
+    expect_read(ADDR_CTRL, 1);
+    expect_read(ADDR_STATUS, 2);
+    reg_write(ADDR_CTRL, 32'h0000_0002);
+    expect_read(ADDR_STATUS, 3);
     queue_random(2, 64);
     wait_commit(1);
     expect_read(ADDR_CTRL, 0);
