@@ -312,7 +312,10 @@ MON_BLOCK`` of its last beat:
 * ``MON_XCORR = (|re(c)| + |im(c)|) >> B``, and ``STICKY.XCORR`` is set if it
   is above ``XCORR_THR``
 
-Each result is held until the next block ends. ``CNT_SAT_P`` counts saturated
+Each result is held until the next block ends. The monitor results, the
+counters and ``J_*`` change no later than ``LATENCY + 16`` cycles after the
+beat that changes them was accepted, so software that needs one beat's value
+reads after the input has paused for that long. ``CNT_SAT_P`` counts saturated
 output samples of polarization ``P``, and ``CNT_UPDATES`` the tap updates.
 Counters stop at ``2**32 - 1`` and clear when ``CTRL.CLEAR`` is written with 1.
 ``STICKY.OUT_SAT`` is set by any saturated output sample.
@@ -350,6 +353,10 @@ working taps                                    the start of the access cycle
 Load-set write after a commit with ``INIT``,    Order is free: the initialization takes either
 before ``STATUS.INIT_PENDING`` clears           value, so software must not do this
 Second ``COMMIT`` while one is pending          No effect, the pending commit stays
+``CTRL`` write in the cycle a commit is taken   The write lands after the commit clears
+                                                ``COMMIT`` and ``INIT``, so a write with
+                                                ``COMMIT = 1`` requests the next commit and its
+                                                ``INIT`` travels with that one
 Shadow write while a commit is pending          The commit takes the shadows as they stand in the
                                                 cycle it is taken
 Monitor or counter read in the cycle it changes Returns the previous value
