@@ -15,6 +15,7 @@ BUILD_ROOT ?= $(REPO_DIR)/build/eq_tb
 BUILD_DIR ?= $(BUILD_ROOT)/$(VARIANT)
 DUT_F ?= $(REPO_DIR)/rtl/eq/lth_eq.f
 CHECKERS_F ?= $(REPO_DIR)/rtl/eq/checkers/lth_eq_checkers.f
+WAIVERS ?= $(REPO_DIR)/rtl/eq/lint/waivers.vlt
 CHECKERS ?= $(addprefix $(REPO_DIR)/,$(shell cat $(CHECKERS_F) 2>/dev/null | grep -v '^\s*$$'))
 TEST ?= identity
 SEED ?= 1
@@ -44,9 +45,9 @@ MODEL_SOURCES := $(MODEL_DIR)/lth_eq_model.cpp $(MODEL_DIR)/lth_eq_model_dpi.cpp
 build: $(SIM)
 
 # A missing RTL file fails the build instead of dropping out of the list
-$(SIM): $(RTL_SOURCES) $(CHECKERS) $(TB_SOURCES) $(MODEL_SOURCES) $(MODEL_DIR)/lth_eq_model.h
+$(SIM): $(WAIVERS) $(RTL_SOURCES) $(CHECKERS) $(TB_SOURCES) $(MODEL_SOURCES) $(MODEL_DIR)/lth_eq_model.h
 	@mkdir -p $(BUILD_DIR)
-	cd $(REPO_DIR) && nice -n 10 $(VERILATOR) $(VFLAGS) --Mdir $(BUILD_DIR) \
+	cd $(REPO_DIR) && nice -n 10 $(VERILATOR) $(VFLAGS) --Mdir $(BUILD_DIR) $(WAIVERS) \
 		-f $(DUT_F) $(CHECKERS) $(MODEL_DIR)/lth_eq_model_dpi_pkg.sv $(TB_DIR)/lth_eq_tb_top.sv \
 		$(MODEL_SOURCES) > $(BUILD_DIR)/build.log 2>&1 \
 		|| { tail -40 $(BUILD_DIR)/build.log; exit 1; }
