@@ -1,0 +1,53 @@
+# Unit test of lth_eq_fft in both directions
+SHELL := /bin/bash
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../../..)
+BUILD_DIR ?= $(ROOT)/build/unit_eq_fft
+JOBS ?= 2
+SEED ?= 5
+# Coverage builds: extra Verilator options and the folder for run data
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
+
+# POINTS INVERSE MASK CYCLES, where MASK -1 takes the equalizer's scaling
+SETS := 8:0:-1:3000 16:0:-1:3000 32:0:-1:2500 64:0:-1:2000 \
+	8:1:-1:3000 16:1:-1:3000 32:1:-1:2500 64:1:-1:2000 \
+	32:0:21:2500 16:1:5:3000 512:0:-1:400 256:1:-1:400
+
+SOURCES := $(ROOT)/rtl/eq/lint/waivers.vlt \
+	$(addprefix $(ROOT)/rtl/eq/,lth_eq_pkg.sv lth_eq_twiddle_pkg.sv lth_eq_fft_butterfly.sv \
+	lth_eq_fft_column.sv lth_eq_fft.sv checkers/lth_eq_fft_checker.sv) \
+	$(ROOT)/dv/eq/unit/fft/tb_fft.sv
+
+VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
+	--x-initial unique --x-assign unique --top-module tb_fft -j $(JOBS) $(COVERAGE_FLAGS)
+
+.PHONY: test clean
+
+test:
+	@mkdir -p $(BUILD_DIR); \
+	passed=0; failed=0; \
+	for set in $(SETS); do \
+	  IFS=: read -r points inverse mask cycles <<<"$$set"; \
+	  name=fft_P$${points}_I$${inverse}_M$${mask}; \
+	  dir=$(BUILD_DIR)/$$name; \
+	  if ! nice -n 10 verilator $(VERILATOR_FLAGS) --Mdir $$dir -o sim \
+	      -GPOINTS=$$points -GINVERSE=$$inverse -GMASK=$$mask -GCYCLES=$$cycles \
+	      $(SOURCES) >$$dir.build.log 2>&1; then \
+	    tail -n 20 $$dir.build.log; \
+	    echo "FAIL: $$name build"; failed=$$((failed + 1)); continue; \
+	  fi; \
+	  $$dir/sim +verilator+rand+reset+2 +verilator+seed+$(SEED) $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/eq_fft_$$name.dat) >$$dir.run.log 2>&1; \
+	  status=$$?; \
+	  tail -n 20 $$dir.run.log; \
+	  if [ $$status -eq 0 ] && grep -q "^PASS: " $$dir.run.log; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    grep -q "^FAIL: " $$dir.run.log || echo "FAIL: $$name exit $$status"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "eq_fft: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+clean:
+	rm -rf $(BUILD_DIR)
