@@ -2,7 +2,10 @@ rtl/eq/lth_eq_pkg.sv
 rtl/eq/lth_eq_twiddle_pkg.sv
 rtl/common/lth_delay_mem.sv
 rtl/eq/lth_eq_ingress.sv
+rtl/eq/lth_eq_fft_butterfly.sv
+rtl/eq/lth_eq_fft_column.sv
 rtl/eq/lth_eq_fft.sv
+rtl/eq/lth_eq_filter_bin.sv
 rtl/eq/lth_eq_filter.sv
 rtl/eq/lth_eq_pol_tracker.sv
 rtl/eq/lth_eq_adapt.sv

@@ -1,0 +1,104 @@
+// Assertions of the filter and its bank swap, bound into every instance
+module lth_eq_filter_checker
+  import lth_eq_pkg::*;
+#(
+    parameter int BIN_W = 9
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       in_valid,
+    input logic                       in_mark,
+    input logic                       adapt_filter_write,
+    input logic         [  BIN_W-1:0] adapt_filter_write_bin,
+    input lth_eq_ftap_t [FILTERS-1:0] adapt_filter_write_taps,
+    input logic                       adapt_filter_swap,
+    input logic         [ BEAT_W-1:0] adapt_filter_swap_beat,
+    input logic                       out_valid,
+    input logic                       out_mark,
+    input logic         [ BEAT_W-1:0] beat_count,
+    input logic                       swap_armed,
+    input logic                       swap_taken,
+    input logic                       read_bank,
+    input logic                       write_bank
+);
+
+  // Valid and mark of the beats that entered since reset
+  logic [L_FILTER-1:0] valid_history;
+  logic [L_FILTER-1:0] mark_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_history <= '0;
+      mark_history  <= '0;
+    end else begin
+      valid_history <= {valid_history[L_FILTER-2:0], in_valid};
+      mark_history  <= {mark_history[L_FILTER-2:0], in_valid & in_mark};
+    end
+  end
+
+  // Distance from the beats accepted so far to the armed beat; a swap for the
+  // beat accepted in the arming cycle counts as past
+  logic signed [BEAT_W-1:0] swap_ahead;
+
+  assign swap_ahead = adapt_filter_swap_beat - (beat_count + BEAT_W'(in_valid));
+
+  /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
+  a_valid_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == valid_history[L_FILTER-1]);
+
+  a_mark_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_mark == mark_history[L_FILTER-1]);
+
+  a_mark_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) out_mark |-> out_valid);
+
+  a_write_idle_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_filter_write |-> write_bank != read_bank);
+
+  a_no_write_while_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_filter_write |-> !swap_armed);
+
+  a_swap_not_past :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_filter_swap |-> swap_ahead >= 0);
+
+  a_one_swap_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_filter_swap |-> !swap_armed || swap_taken);
+
+  a_write_known :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_filter_write |-> !$isunknown(
+      {adapt_filter_write_bin, adapt_filter_write_taps}
+  ));
+
+  a_swap_known :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_filter_swap |-> !$isunknown(
+      adapt_filter_swap_beat
+  ));
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {in_valid, adapt_filter_write, adapt_filter_swap, out_valid, out_mark}
+  ));
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind lth_eq_filter lth_eq_filter_checker #(
+    .BIN_W(BIN_W)
+) u_filter_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .in_valid               (in_valid),
+    .in_mark                (in_mark),
+    .adapt_filter_write     (adapt_filter_write),
+    .adapt_filter_write_bin (adapt_filter_write_bin),
+    .adapt_filter_write_taps(adapt_filter_write_taps),
+    .adapt_filter_swap      (adapt_filter_swap),
+    .adapt_filter_swap_beat (adapt_filter_swap_beat),
+    .out_valid              (out_valid),
+    .out_mark               (out_mark),
+    .beat_count             (beat_q),
+    .swap_armed             (armed_q),
+    .swap_taken             (swap_taken),
+    .read_bank              (read_bank),
+    .write_bank             (write_bank)
+);

@@ -1,0 +1,119 @@
+// 2x2 frequency-domain filter with the fold of bins k and k + N/2, in three
+// cycles: tap products, sums with rounding, saturation. The taps sit in two
+// banks. The tap engine writes the bank not in use one natural bin at a time,
+// then arms a swap for a beat number, and from that beat on the filter reads
+// the other bank. Beats are counted at the input from 0 after reset.
+module lth_eq_filter
+  import lth_eq_pkg::*;
+#(
+    parameter int LANES = 128,
+    localparam int N = points(LANES),
+    localparam int BIN_W = $clog2(N)
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                in_valid,
+    input  logic                                in_mark,
+    input  lth_eq_cplx_t [   POLS-1:0][  N-1:0] in_bins,
+    input  logic                                adapt_filter_write,
+    input  logic         [  BIN_W-1:0]          adapt_filter_write_bin,
+    input  lth_eq_ftap_t [FILTERS-1:0]          adapt_filter_write_taps,
+    input  logic                                adapt_filter_swap,
+    input  logic         [ BEAT_W-1:0]          adapt_filter_swap_beat,
+    output logic                                out_valid,
+    output logic                                out_mark,
+    output lth_eq_cplx_t [   POLS-1:0][N/2-1:0] out_bins
+);
+
+  if (LANES < 4 || LANES > 128 || (LANES & (LANES - 1)) != 0) begin : g_lanes_check
+    $error("lth_eq_filter takes LANES as a power of two from 4 to 128");
+  end
+
+  // Valid and mark
+  logic [L_FILTER-1:0] valid_q;
+  logic [L_FILTER-1:0] mark_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      mark_q  <= '0;
+    end else begin
+      valid_q <= {valid_q[L_FILTER-2:0], in_valid};
+      mark_q  <= {mark_q[L_FILTER-2:0], in_valid & in_mark};
+    end
+  end
+
+  assign out_valid = valid_q[L_FILTER-1];
+  assign out_mark  = mark_q[L_FILTER-1];
+
+  // Beat count and swap
+  logic [BEAT_W-1:0] beat_q;
+  logic [BEAT_W-1:0] beat_next;
+  logic [BEAT_W-1:0] swap_beat_q;
+  logic [BEAT_W-1:0] swap_beat_next;
+  logic armed_q;
+  logic armed_next;
+  logic due_q;
+  logic bank_q;
+  logic read_bank;
+  logic write_bank;
+  logic swap_taken;
+
+  // The next beat's bank is kept ready in due_q, so that the wide tap
+  // select hangs off flops and never waits for the beat compare.
+  assign read_bank = bank_q ^ due_q;
+  assign write_bank = ~bank_q;
+  assign swap_taken = in_valid & due_q;
+  assign beat_next = beat_q + BEAT_W'(in_valid);
+  assign swap_beat_next = adapt_filter_swap ? adapt_filter_swap_beat : swap_beat_q;
+  assign armed_next = adapt_filter_swap | (armed_q & ~swap_taken);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q      <= '0;
+      swap_beat_q <= '0;
+      armed_q     <= 1'b0;
+      due_q       <= 1'b0;
+      bank_q      <= 1'b0;
+    end else begin
+      beat_q      <= beat_next;
+      swap_beat_q <= swap_beat_next;
+      armed_q     <= armed_next;
+      due_q       <= armed_next && beat_next == swap_beat_next;
+      if (swap_taken) begin
+        bank_q <= ~bank_q;
+      end
+    end
+  end
+
+  // Bin pairs
+  for (genvar pair = 0; pair < N / 2; pair++) begin : g_pair
+    lth_eq_cplx_t [POLS-1:0][1:0] pair_bins;
+    lth_eq_cplx_t [POLS-1:0] pair_out;
+
+    for (genvar pol = 0; pol < POLS; pol++) begin : g_pol
+      assign pair_bins[pol][0]   = in_bins[pol][2*pair];
+      assign pair_bins[pol][1]   = in_bins[pol][2*pair+1];
+      assign out_bins[pol][pair] = pair_out[pol];
+    end
+
+    lth_eq_filter_bin #(
+        .LANES(LANES),
+        .PAIR (pair)
+    ) u_bin (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .in_valid     (in_valid),
+        .product_valid(valid_q[0]),
+        .sum_valid    (valid_q[1]),
+        .in_bank      (read_bank),
+        .in_bins      (pair_bins),
+        .write_enable (adapt_filter_write),
+        .write_bank   (write_bank),
+        .write_bin    (adapt_filter_write_bin),
+        .write_taps   (adapt_filter_write_taps),
+        .out_bins     (pair_out)
+    );
+  end
+
+endmodule

@@ -1,0 +1,170 @@
+// Filter and fold of one bin pair. Bins K and K + N/2 arrive at positions 2i
+// and 2i + 1 of the forward output. Their eight tap products are registered,
+// summed into each output polarization and rounded, then saturated. The bin
+// pair keeps its own taps of both banks, written one natural bin at a time.
+module lth_eq_filter_bin
+  import lth_eq_pkg::*;
+#(
+    parameter int LANES = 128,
+    parameter int PAIR = 0,
+    localparam int N = points(LANES),
+    localparam int BIN_W = $clog2(N)
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            in_valid,
+    input  logic                            product_valid,
+    input  logic                            sum_valid,
+    input  logic                            in_bank,
+    input  lth_eq_cplx_t [   POLS-1:0][1:0] in_bins,
+    input  logic                            write_enable,
+    input  logic                            write_bank,
+    input  logic         [  BIN_W-1:0]      write_bin,
+    input  lth_eq_ftap_t [FILTERS-1:0]      write_taps,
+    output lth_eq_cplx_t [   POLS-1:0]      out_bins
+);
+
+  localparam int SHIFT = HF_FRAC + filter_shift(LANES);
+  localparam int PRODUCT_W = HF_W + FFT_W + 1;
+  localparam int SUM_W = PRODUCT_W + 2;
+  localparam int ROUNDED_W = SUM_W - SHIFT;
+  localparam int CENTRE = centre(LANES);
+
+  function automatic int bit_reverse(int value);
+    int result;
+
+    result = 0;
+    for (int b = 0; b < BIN_W; b++) begin
+      result = (result << 1) | ((value >> b) & 1);
+    end
+    return result;
+  endfunction
+
+  localparam int LOW_BIN = bit_reverse(2 * PAIR);
+
+  // Identity filter's transform, passing x to x and y to y
+  typedef lth_eq_ftap_t [1:0][FILTERS-1:0] pair_taps_t;
+
+  function automatic lth_eq_ftap_t identity_tap(int bin);
+    lth_eq_tw_t   twiddle;
+    lth_eq_ftap_t tap;
+
+    twiddle = lth_eq_twiddle_pkg::TWIDDLE[((CENTRE*bin)%N)*(TW_POINTS/N)];
+    tap.re  = HF_W'(twiddle.re);
+    tap.im  = HF_W'(twiddle.im);
+    return tap;
+  endfunction
+
+  function automatic pair_taps_t identity_taps();
+    pair_taps_t result;
+
+    result = '0;
+    for (int half = 0; half < 2; half++) begin
+      result[half][0] = identity_tap(LOW_BIN + half * N / 2);
+      result[half][FILTERS-1] = identity_tap(LOW_BIN + half * N / 2);
+    end
+    return result;
+  endfunction
+
+  localparam pair_taps_t IDENTITY = identity_taps();
+
+  // Banks
+  pair_taps_t [1:0] bank_q;
+  logic write_hit;
+  logic write_half;
+
+  assign write_hit  = write_enable && write_bin[BIN_W-2:0] == (BIN_W - 1)'(LOW_BIN);
+  assign write_half = write_bin[BIN_W-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_q <= {IDENTITY, IDENTITY};
+    end else if (write_hit) begin
+      bank_q[write_bank][write_half] <= write_taps;
+    end
+  end
+
+  // Tap products
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  pair_taps_t taps;
+  product_t   product_re  [POLS][POLS][2];
+  product_t   product_im  [POLS][POLS][2];
+  product_t   product_re_q[POLS][POLS][2];
+  product_t   product_im_q[POLS][POLS][2];
+
+  assign taps = bank_q[in_bank];
+
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      for (int q = 0; q < POLS; q++) begin
+        for (int half = 0; half < 2; half++) begin
+          lth_eq_ftap_t tap;
+          lth_eq_cplx_t bin;
+
+          tap = taps[half][p*POLS+q];
+          bin = in_bins[q][half];
+          product_re[p][q][half] = PRODUCT_W'(tap.re) * PRODUCT_W'(bin.re) -
+              PRODUCT_W'(tap.im) * PRODUCT_W'(bin.im);
+          product_im[p][q][half] = PRODUCT_W'(tap.re) * PRODUCT_W'(bin.im) +
+              PRODUCT_W'(tap.im) * PRODUCT_W'(bin.re);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      product_re_q <= product_re;
+      product_im_q <= product_im;
+    end
+  end
+
+  // Fold and rounding
+  logic signed [POLS-1:0][ROUNDED_W-1:0] rounded_re_q;
+  logic signed [POLS-1:0][ROUNDED_W-1:0] rounded_im_q;
+
+  always_ff @(posedge clk) begin
+    if (product_valid) begin
+      for (int p = 0; p < POLS; p++) begin
+        sum_t sum_re;
+        sum_t sum_im;
+
+        sum_re = sum_t'(1) <<< (SHIFT - 1);
+        sum_im = sum_t'(1) <<< (SHIFT - 1);
+        for (int q = 0; q < POLS; q++) begin
+          for (int half = 0; half < 2; half++) begin
+            sum_re = sum_re + SUM_W'(product_re_q[p][q][half]);
+            sum_im = sum_im + SUM_W'(product_im_q[p][q][half]);
+          end
+        end
+        rounded_re_q[p] <= ROUNDED_W'(sum_re >>> SHIFT);
+        rounded_im_q[p] <= ROUNDED_W'(sum_im >>> SHIFT);
+      end
+    end
+  end
+
+  // Saturation
+  localparam logic signed [ROUNDED_W-1:0] OUT_MAX = ROUNDED_W'((1 << (FFT_W - 1)) - 1);
+  localparam logic signed [ROUNDED_W-1:0] OUT_MIN = -ROUNDED_W'(1 << (FFT_W - 1));
+
+  function automatic logic signed [FFT_W-1:0] saturate(logic signed [ROUNDED_W-1:0] value);
+    if (value > OUT_MAX) begin
+      return OUT_MAX[FFT_W-1:0];
+    end else if (value < OUT_MIN) begin
+      return OUT_MIN[FFT_W-1:0];
+    end
+    return value[FFT_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (sum_valid) begin
+      for (int p = 0; p < POLS; p++) begin
+        out_bins[p].re <= saturate(rounded_re_q[p]);
+        out_bins[p].im <= saturate(rounded_im_q[p]);
+      end
+    end
+  end
+
+endmodule
