@@ -21,7 +21,7 @@ SOURCES := $(ROOT)/rtl/eq/lint/waivers.vlt \
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
 	--x-initial unique --x-assign unique --top-module tb_fft -j $(JOBS) $(COVERAGE_FLAGS)
 
-.PHONY: test clean
+.PHONY: test lint clean
 
 test:
 	@mkdir -p $(BUILD_DIR); \
@@ -47,6 +47,36 @@ test:
 	  fi; \
 	done; \
 	echo "eq_fft: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# POINTS INVERSE SCALED of every build's two transforms
+LINT_SETS := 16:0:0 32:0:0 64:0:0 128:0:64 256:0:192 512:0:448 \
+	8:1:7 16:1:15 32:1:31 64:1:63 128:1:63 256:1:63
+LINT_RTL := $(filter-out %/tb_fft.sv,$(SOURCES))
+
+lint:
+	@mkdir -p $(BUILD_DIR); \
+	passed=0; failed=0; \
+	for set in $(LINT_SETS); do \
+	  IFS=: read -r points inverse scaled <<<"$$set"; \
+	  name=lint_P$${points}_I$${inverse}; \
+	  if nice -n 10 verilator --lint-only -Wall --top-module lth_eq_fft -GPOINTS=$$points \
+	      -GINVERSE=$$inverse -GSCALED=$$scaled $(LINT_RTL) >$(BUILD_DIR)/$$name.log 2>&1 && \
+	    nice -n 10 slang --quiet -Wextra -Wno-useless-cast --top lth_eq_fft -G POINTS=$$points \
+	      -G INVERSE=$$inverse -G SCALED=$$scaled $(filter-out %.vlt,$(LINT_RTL)) \
+	      >>$(BUILD_DIR)/$$name.log 2>&1 && ! grep -q "warning:" $(BUILD_DIR)/$$name.log; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    cat $(BUILD_DIR)/$$name.log; echo "FAIL: $$name"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	if nice -n 10 verilator --lint-only -Wall --timing --top-module tb_fft $(SOURCES) \
+	    >$(BUILD_DIR)/lint_tb.log 2>&1; then \
+	  passed=$$((passed + 1)); \
+	else \
+	  cat $(BUILD_DIR)/lint_tb.log; echo "FAIL: lint_tb"; failed=$$((failed + 1)); \
+	fi; \
+	echo "eq_fft lint: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 clean:

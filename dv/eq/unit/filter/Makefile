@@ -19,7 +19,7 @@ SOURCES := $(ROOT)/rtl/eq/lint/waivers.vlt \
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
 	--x-initial unique --x-assign unique --top-module tb_filter -j $(JOBS) $(COVERAGE_FLAGS)
 
-.PHONY: test clean
+.PHONY: test lint clean
 
 test:
 	@mkdir -p $(BUILD_DIR); \
@@ -45,6 +45,33 @@ test:
 	  fi; \
 	done; \
 	echo "eq_filter: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+LINT_LANES := 4 8 16 32 64 128
+LINT_RTL := $(filter-out %/tb_filter.sv,$(SOURCES))
+
+lint:
+	@mkdir -p $(BUILD_DIR); \
+	passed=0; failed=0; \
+	for lanes in $(LINT_LANES); do \
+	  name=lint_L$${lanes}; \
+	  if nice -n 10 verilator --lint-only -Wall --top-module lth_eq_filter -GLANES=$$lanes \
+	      $(LINT_RTL) >$(BUILD_DIR)/$$name.log 2>&1 && \
+	    nice -n 10 slang --quiet -Wextra -Wno-useless-cast --top lth_eq_filter -G LANES=$$lanes \
+	      $(filter-out %.vlt,$(LINT_RTL)) >>$(BUILD_DIR)/$$name.log 2>&1 && \
+	    ! grep -q "warning:" $(BUILD_DIR)/$$name.log; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    cat $(BUILD_DIR)/$$name.log; echo "FAIL: $$name"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	if nice -n 10 verilator --lint-only -Wall --timing --top-module tb_filter $(SOURCES) \
+	    >$(BUILD_DIR)/lint_tb.log 2>&1; then \
+	  passed=$$((passed + 1)); \
+	else \
+	  cat $(BUILD_DIR)/lint_tb.log; echo "FAIL: lint_tb"; failed=$$((failed + 1)); \
+	fi; \
+	echo "eq_filter lint: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 clean:
