@@ -9,15 +9,16 @@ module lth_eq_fft_butterfly
     parameter bit INVERSE = 1'b0,
     parameter bit FAST = 1'b0,
     parameter bit HALVE = 1'b0,
-    parameter lth_eq_tw_t TWIDDLE = '{re: 18'sd65536, im: 18'sd0}
+    parameter lth_eq_tw_t TWIDDLE = '{re: 18'sd65536, im: 18'sd0},
+    localparam int LINK_W = INVERSE ? FFT_W : FFT_W + 2
 ) (
-    input  logic         clk,
-    input  logic         in_valid,
-    input  logic         mid_valid,
-    input  lth_eq_cplx_t in_a,
-    input  lth_eq_cplx_t in_b,
-    output lth_eq_cplx_t out_a,
-    output lth_eq_cplx_t out_b
+    input  logic                clk,
+    input  logic                in_valid,
+    input  logic                mid_valid,
+    input  logic [2*LINK_W-1:0] in_a,
+    input  logic [2*LINK_W-1:0] in_b,
+    output logic [2*LINK_W-1:0] out_a,
+    output logic [2*LINK_W-1:0] out_b
 );
 
   localparam int WIDE_W = 42;
@@ -102,6 +103,50 @@ module lth_eq_fft_butterfly
     return result;
   endfunction
 
+  // Values between forward columns
+  typedef struct packed {
+    logic signed [LINK_W-1:0] re;
+    logic signed [LINK_W-1:0] im;
+  } link_t;
+
+  function automatic lth_eq_cplx_t clamp(link_t value);
+    lth_eq_cplx_t result;
+
+    result.re = saturate(WIDE_W'(value.re));
+    result.im = saturate(WIDE_W'(value.im));
+    return result;
+  endfunction
+
+  function automatic link_t extend(lth_eq_cplx_t value);
+    link_t result;
+
+    result.re = LINK_W'(value.re);
+    result.im = LINK_W'(value.im);
+    return result;
+  endfunction
+
+  function automatic link_t round_only(wide_cplx_t value, int shift);
+    link_t result;
+
+    result.re = LINK_W'(round_shift(value.re, shift));
+    result.im = LINK_W'(round_shift(value.im, shift));
+    return result;
+  endfunction
+
+  // A forward general butterfly hands on its twiddle product rounded but not
+  // yet clamped, because the clamp does not fit in the multiply cycle. Every
+  // forward butterfly clamps its inputs instead, ahead of its add.
+  lth_eq_cplx_t operand_a;
+  lth_eq_cplx_t operand_b;
+
+  if (INVERSE) begin : g_plain_inputs
+    assign operand_a = in_a;
+    assign operand_b = in_b;
+  end else begin : g_clamped_inputs
+    assign operand_a = clamp(in_a);
+    assign operand_b = clamp(in_b);
+  end
+
   function automatic wide_cplx_t unity_product(wide_cplx_t value);
     wide_cplx_t result;
 
@@ -125,51 +170,69 @@ module lth_eq_fft_butterfly
     // The constant product reduces to wiring and a negation
     always_comb begin
       if (INVERSE) begin
-        top = add(unity_product(widen(in_a)), twiddle_product(widen(in_b)));
-        bottom = subtract(unity_product(widen(in_a)), twiddle_product(widen(in_b)));
+        top = add(unity_product(widen(operand_a)), twiddle_product(widen(operand_b)));
+        bottom = subtract(unity_product(widen(operand_a)), twiddle_product(widen(operand_b)));
       end else begin
-        top = unity_product(add(widen(in_a), widen(in_b)));
-        bottom = twiddle_product(subtract(widen(in_a), widen(in_b)));
+        top = unity_product(add(widen(operand_a), widen(operand_b)));
+        bottom = twiddle_product(subtract(widen(operand_a), widen(operand_b)));
       end
     end
 
     always_ff @(posedge clk) begin
       if (in_valid) begin
-        out_a <= round_saturate(top, TW_FRAC + SCALE);
-        out_b <= round_saturate(bottom, TW_FRAC + SCALE);
+        out_a <= extend(round_saturate(top, TW_FRAC + SCALE));
+        out_b <= extend(round_saturate(bottom, TW_FRAC + SCALE));
       end
     end
 
   end else if (!INVERSE) begin : g_forward
 
-    // Sum and difference
+    // Sum and difference. The difference is held twice, once for each
+    // product component, because every bit of it fans out to all the rows of
+    // both constant products.
     logic signed [SUM_W-1:0] sum_re_q;
     logic signed [SUM_W-1:0] sum_im_q;
-    logic signed [SUM_W-1:0] diff_re_q;
-    logic signed [SUM_W-1:0] diff_im_q;
+    wide_cplx_t diff;
+    wide_cplx_t [1:0] diff_wide;
+
+    assign diff = subtract(widen(operand_a), widen(operand_b));
 
     always_ff @(posedge clk) begin
       if (in_valid) begin
-        sum_re_q  <= SUM_W'(in_a.re) + SUM_W'(in_b.re);
-        sum_im_q  <= SUM_W'(in_a.im) + SUM_W'(in_b.im);
-        diff_re_q <= SUM_W'(in_a.re) - SUM_W'(in_b.re);
-        diff_im_q <= SUM_W'(in_a.im) - SUM_W'(in_b.im);
+        sum_re_q <= SUM_W'(operand_a.re) + SUM_W'(operand_b.re);
+        sum_im_q <= SUM_W'(operand_a.im) + SUM_W'(operand_b.im);
       end
     end
 
-    // Twiddle product, rounding and saturation
-    wide_cplx_t sum_wide;
-    wide_cplx_t diff_wide;
+    for (genvar copy = 0; copy < 2; copy++) begin : g_diff_copy
+      logic signed [SUM_W-1:0] diff_re_q;
+      logic signed [SUM_W-1:0] diff_im_q;
 
-    assign sum_wide.re  = WIDE_W'(sum_re_q);
-    assign sum_wide.im  = WIDE_W'(sum_im_q);
-    assign diff_wide.re = WIDE_W'(diff_re_q);
-    assign diff_wide.im = WIDE_W'(diff_im_q);
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (in_valid) begin
+          diff_re_q <= diff.re[SUM_W-1:0];
+          diff_im_q <= diff.im[SUM_W-1:0];
+        end
+      end
+
+      assign diff_wide[copy].re = WIDE_W'(diff_re_q);
+      assign diff_wide[copy].im = WIDE_W'(diff_im_q);
+    end
+
+    // Twiddle product and rounding
+    wide_cplx_t sum_wide;
+    wide_cplx_t product;
+
+    assign sum_wide.re = WIDE_W'(sum_re_q);
+    assign sum_wide.im = WIDE_W'(sum_im_q);
+    assign product.re  = twiddle_product(diff_wide[0]).re;
+    assign product.im  = twiddle_product(diff_wide[1]).im;
 
     always_ff @(posedge clk) begin
       if (mid_valid) begin
-        out_a <= round_saturate(sum_wide, SCALE);
-        out_b <= round_saturate(twiddle_product(diff_wide), TW_FRAC + SCALE);
+        out_a <= extend(round_saturate(sum_wide, SCALE));
+        out_b <= round_only(product, TW_FRAC + SCALE);
       end
     end
 
@@ -184,12 +247,12 @@ module lth_eq_fft_butterfly
     logic sticky_re_q;
     logic sticky_im_q;
 
-    assign product = twiddle_product(widen(in_b));
+    assign product = twiddle_product(widen(operand_b));
 
     always_ff @(posedge clk) begin
       if (in_valid) begin
-        a_re_q      <= in_a.re;
-        a_im_q      <= in_a.im;
+        a_re_q      <= operand_a.re;
+        a_im_q      <= operand_a.im;
         high_re_q   <= product.re[PRODUCT_W-1:TW_FRAC-1];
         high_im_q   <= product.im[PRODUCT_W-1:TW_FRAC-1];
         sticky_re_q <= |product.re[TW_FRAC-2:0];
@@ -215,10 +278,8 @@ module lth_eq_fft_butterfly
 
     always_ff @(posedge clk) begin
       if (mid_valid) begin
-        out_a.re <= saturate(top.re >>> (1 + SCALE));
-        out_a.im <= saturate(top.im >>> (1 + SCALE));
-        out_b.re <= saturate(bottom.re >>> (1 + SCALE));
-        out_b.im <= saturate(bottom.im >>> (1 + SCALE));
+        out_a <= {saturate(top.re >>> (1 + SCALE)), saturate(top.im >>> (1 + SCALE))};
+        out_b <= {saturate(bottom.re >>> (1 + SCALE)), saturate(bottom.im >>> (1 + SCALE))};
       end
     end
   end

@@ -54,19 +54,22 @@ module lth_eq_filter
   logic armed_q;
   logic armed_next;
   logic due_q;
+  logic due_next;
   logic bank_q;
-  logic read_bank;
+  logic bank_next;
   logic write_bank;
   logic swap_taken;
+  logic [N/2-1:0][1:0][FILTERS-1:0] read_bank_q;
 
-  // The next beat's bank is kept ready in due_q, so that the wide tap
-  // select hangs off flops and never waits for the beat compare.
-  assign read_bank = bank_q ^ due_q;
+  // The bank of the next beat is worked out a cycle ahead, so that the tap
+  // select of every bin pair hangs off its own flop.
   assign write_bank = ~bank_q;
   assign swap_taken = in_valid & due_q;
   assign beat_next = beat_q + BEAT_W'(in_valid);
   assign swap_beat_next = adapt_filter_swap ? adapt_filter_swap_beat : swap_beat_q;
   assign armed_next = adapt_filter_swap | (armed_q & ~swap_taken);
+  assign due_next = armed_next && beat_next == swap_beat_next;
+  assign bank_next = bank_q ^ swap_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,9 +82,21 @@ module lth_eq_filter
       beat_q      <= beat_next;
       swap_beat_q <= swap_beat_next;
       armed_q     <= armed_next;
-      due_q       <= armed_next && beat_next == swap_beat_next;
-      if (swap_taken) begin
-        bank_q <= ~bank_q;
+      due_q       <= due_next;
+      bank_q      <= bank_next;
+    end
+  end
+
+  // One select copy per tap of a bin pair. We mark the copies keep, because
+  // synthesis would otherwise merge flops with equal inputs and bring the
+  // fan-out back.
+  for (genvar pair = 0; pair < N / 2; pair++) begin : g_select
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_bank_q[pair] <= '0;
+      end else begin
+        read_bank_q[pair] <= {(2 * FILTERS) {bank_next ^ due_next}};
       end
     end
   end
@@ -106,7 +121,7 @@ module lth_eq_filter
         .in_valid     (in_valid),
         .product_valid(valid_q[0]),
         .sum_valid    (valid_q[1]),
-        .in_bank      (read_bank),
+        .in_bank      (read_bank_q[pair]),
         .in_bins      (pair_bins),
         .write_enable (adapt_filter_write),
         .write_bank   (write_bank),

@@ -10,18 +10,18 @@ module lth_eq_filter_bin
     localparam int N = points(LANES),
     localparam int BIN_W = $clog2(N)
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            in_valid,
-    input  logic                            product_valid,
-    input  logic                            sum_valid,
-    input  logic                            in_bank,
-    input  lth_eq_cplx_t [   POLS-1:0][1:0] in_bins,
-    input  logic                            write_enable,
-    input  logic                            write_bank,
-    input  logic         [  BIN_W-1:0]      write_bin,
-    input  lth_eq_ftap_t [FILTERS-1:0]      write_taps,
-    output lth_eq_cplx_t [   POLS-1:0]      out_bins
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    in_valid,
+    input  logic                                    product_valid,
+    input  logic                                    sum_valid,
+    input  logic         [        1:0][FILTERS-1:0] in_bank,
+    input  lth_eq_cplx_t [   POLS-1:0][        1:0] in_bins,
+    input  logic                                    write_enable,
+    input  logic                                    write_bank,
+    input  logic         [  BIN_W-1:0]              write_bin,
+    input  lth_eq_ftap_t [FILTERS-1:0]              write_taps,
+    output lth_eq_cplx_t [   POLS-1:0]              out_bins
 );
 
   localparam int SHIFT = HF_FRAC + filter_shift(LANES);
@@ -94,7 +94,11 @@ module lth_eq_filter_bin
   product_t   product_re_q[POLS][POLS][2];
   product_t   product_im_q[POLS][POLS][2];
 
-  assign taps = bank_q[in_bank];
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    for (genvar filter = 0; filter < FILTERS; filter++) begin : g_filter
+      assign taps[half][filter] = bank_q[in_bank[half][filter]][half][filter];
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < POLS; p++) begin

@@ -9,7 +9,7 @@ COVERAGE_FLAGS ?=
 COVERAGE_DIR ?=
 
 # POINTS INVERSE MASK CYCLES, where MASK -1 takes the equalizer's scaling
-SETS := 8:0:-1:3000 16:0:-1:3000 32:0:-1:2500 64:0:-1:2000 \
+SETS ?= 8:0:-1:3000 16:0:-1:3000 32:0:-1:2500 64:0:-1:2000 \
 	8:1:-1:3000 16:1:-1:3000 32:1:-1:2500 64:1:-1:2000 \
 	32:0:21:2500 16:1:5:3000 512:0:-1:400 256:1:-1:400
 
