@@ -1,0 +1,50 @@
+# Unit test of the ingress against its model
+SHELL := /bin/bash
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../../..)
+BUILD_DIR ?= $(ROOT)/build/unit_eq_ingress
+JOBS ?= 2
+
+# LANES CYCLES
+SETS ?= 4:3000 8:3000 16:3000
+SEEDS ?= 1 2 3
+
+SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv common/lth_delay_mem.sv eq/lth_eq_ingress.sv \
+	common/checkers/lth_delay_mem_checker.sv eq/checkers/lth_eq_ingress_checker.sv) \
+	$(CURDIR)/tb_ingress.sv
+
+VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
+	--x-initial unique --x-assign unique --top-module tb_ingress -j $(JOBS) $(CURDIR)/../waivers.vlt
+
+.PHONY: test clean
+
+test:
+	@mkdir -p $(BUILD_DIR); \
+	passed=0; failed=0; \
+	for set in $(SETS); do \
+	  IFS=: read -r lanes cycles <<<"$$set"; \
+	  dir=$(BUILD_DIR)/lanes$$lanes; \
+	  if ! nice -n 10 verilator $(VERILATOR_FLAGS) --Mdir $$dir -o sim \
+	      -GLANES=$$lanes -GCYCLES=$$cycles $(SOURCES) >$$dir.build.log 2>&1; then \
+	    tail -n 20 $$dir.build.log; \
+	    for seed in $(SEEDS); do echo "FAIL: ingress_L$${lanes}_seed$$seed (build failed)"; failed=$$((failed + 1)); done; \
+	    continue; \
+	  fi; \
+	  for seed in $(SEEDS); do \
+	    name=ingress_L$${lanes}_seed$$seed; \
+	    log=$$dir/$$name.log; \
+	    $$dir/sim +seed=$$seed +name=$$name +verilator+rand+reset+2 +verilator+seed+$$seed >$$log 2>&1; \
+	    status=$$?; \
+	    grep -E "^$$name:" $$log; \
+	    if [ $$status -eq 0 ] && grep -qx "PASS: $$name" $$log; then \
+	      echo "PASS: $$name"; passed=$$((passed + 1)); \
+	    else \
+	      grep -E "ERROR|Assertion|%Error" $$log | head -n 8; \
+	      echo "FAIL: $$name (exit $$status)"; failed=$$((failed + 1)); \
+	    fi; \
+	  done; \
+	done; \
+	echo "ingress: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+clean:
+	rm -rf $(BUILD_DIR)
