@@ -1,2 +1,3 @@
 rtl/common/checkers/lth_delay_mem_checker.sv
 rtl/eq/checkers/lth_eq_ingress_checker.sv
+rtl/eq/checkers/lth_eq_adapt_checker.sv

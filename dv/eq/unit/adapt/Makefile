@@ -1,0 +1,50 @@
+# Unit test of the tap engine against its model
+SHELL := /bin/bash
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../../..)
+BUILD_DIR ?= $(ROOT)/build/unit_eq_adapt
+JOBS ?= 2
+
+# LANES CYCLES
+SETS ?= 4:8000 8:8000
+SEEDS ?= 1 2 3
+
+SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv eq/lth_eq_twiddle_pkg.sv eq/lth_eq_adapt_pkg.sv \
+	eq/lth_eq_adapt_acc.sv eq/lth_eq_adapt_dft.sv eq/lth_eq_adapt.sv eq/checkers/lth_eq_adapt_checker.sv) \
+	$(CURDIR)/tb_adapt.sv
+
+VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
+	--x-initial unique --x-assign unique --top-module tb_adapt -j $(JOBS) $(CURDIR)/../waivers.vlt
+
+.PHONY: test clean
+
+test:
+	@mkdir -p $(BUILD_DIR); \
+	passed=0; failed=0; \
+	for set in $(SETS); do \
+	  IFS=: read -r lanes cycles <<<"$$set"; \
+	  dir=$(BUILD_DIR)/lanes$$lanes; \
+	  if ! nice -n 10 verilator $(VERILATOR_FLAGS) --Mdir $$dir -o sim \
+	      -GLANES=$$lanes -GCYCLES=$$cycles $(SOURCES) >$$dir.build.log 2>&1; then \
+	    tail -n 20 $$dir.build.log; \
+	    for seed in $(SEEDS); do echo "FAIL: adapt_L$${lanes}_seed$$seed (build failed)"; failed=$$((failed + 1)); done; \
+	    continue; \
+	  fi; \
+	  for seed in $(SEEDS); do \
+	    name=adapt_L$${lanes}_seed$$seed; \
+	    log=$$dir/$$name.log; \
+	    $$dir/sim +seed=$$seed +name=$$name +verilator+rand+reset+2 +verilator+seed+$$seed >$$log 2>&1; \
+	    status=$$?; \
+	    grep -E "^$$name:" $$log; \
+	    if [ $$status -eq 0 ] && grep -qx "PASS: $$name" $$log; then \
+	      echo "PASS: $$name"; passed=$$((passed + 1)); \
+	    else \
+	      grep -E "ERROR|Assertion|%Error" $$log | head -n 8; \
+	      echo "FAIL: $$name (exit $$status)"; failed=$$((failed + 1)); \
+	    fi; \
+	  done; \
+	done; \
+	echo "adapt: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+clean:
+	rm -rf $(BUILD_DIR)
