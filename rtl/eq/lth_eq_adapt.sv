@@ -285,9 +285,7 @@ module lth_eq_adapt
         diff_re = UPDATE_W'(taps_q[filter][t].re) - UPDATE_W'(step_s5[filter][t].re);
         diff_im = UPDATE_W'(taps_q[filter][t].im) - UPDATE_W'(step_s5[filter][t].im);
         clamped = diff_re > TAP_HIGH || diff_re < TAP_LOW || diff_im > TAP_HIGH || diff_im < TAP_LOW;
-        if (end_s5.init) begin
-          taps_next[filter][t] = load_q[filter][t];
-        end else if (end_s5.adapt_h) begin
+        if (end_s5.adapt_h) begin
           if (clamped && in_window(t, end_s5.ntaps)) begin
             time_sat_s5 = 1'b1;
           end
@@ -305,10 +303,28 @@ module lth_eq_adapt
     end
   end
 
+  // An initialization takes the load set in the cycle its period end arrives,
+  // as the pending flag clears, so a load-set write made after the flag has
+  // cleared cannot reach it.
+  taps_t init_taps;
+  logic  init_take_s0;
+
+  assign init_take_s0 = period_end_s0 & init_s0;
+
+  always_comb begin
+    for (int filter = 0; filter < FILTERS; filter++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        init_taps[filter][t] = in_window(t, cfg_s0.ntaps) ? load_q[filter][t] : '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taps_q <= identity();
-    end else if (end_s5.valid) begin
+    end else if (init_take_s0) begin
+      taps_q <= init_taps;
+    end else if (end_s5.valid && !end_s5.init) begin
       taps_q <= taps_next;
     end
   end
@@ -392,13 +408,9 @@ module lth_eq_adapt
       .out_swap_beat(adapt_filter_swap_beat)
   );
 
-  // Status. The pending flag already covers the cycle in which the marked beat
-  // arrives, and it stays up until the load set is in the working taps, so a
-  // load-set write is never taken while it reads 0.
+  // Status
   assign adapt_regs_update = update_s6;
   assign adapt_regs_tap_sat = time_sat_s6 | dft_sat;
-  assign adapt_regs_init_pending = init_s0 | (end_s1.valid & end_s1.init) |
-      (end_s2.valid & end_s2.init) | (end_s3.valid & end_s3.init) |
-      (end_s4.valid & end_s4.init) | (end_s5.valid & end_s5.init);
+  assign adapt_regs_init_pending = init_wait_q;
 
 endmodule

@@ -12,6 +12,8 @@ module lth_eq_adapt_checker
     input logic tracker_adapt_valid,
     input logic ingress_adapt_valid,
     input logic period_end_s0,
+    input logic marked_s0,
+    input logic mark_init,
     input logic [BEAT_W-1:0] beat_q,
     input logic init_wait_q,
     input logic end_s5_valid,
@@ -97,11 +99,14 @@ module lth_eq_adapt_checker
   a_init_served_at_period_end :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(init_wait_q) |-> $past(period_end_s0));
 
-  a_pending_clears_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
-      adapt_regs_init_pending
+  a_pending_is_the_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_regs_init_pending == init_wait_q);
+
+  a_pending_rises_after_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      init_wait_q
   ) |-> $past(
-      end_s5_valid && end_s5_init
+      marked_s0 && mark_init && !period_end_s0
   ));
   /* verilator lint_on SYNCASYNCNET */
 
@@ -115,6 +120,8 @@ bind lth_eq_adapt lth_eq_adapt_checker #(
     .tracker_adapt_valid    (tracker_adapt_valid),
     .ingress_adapt_valid    (ingress_adapt_valid),
     .period_end_s0          (period_end_s0),
+    .marked_s0              (marked_s0),
+    .mark_init              (in_cfg.init),
     .beat_q                 (beat_q),
     .init_wait_q            (init_wait_q),
     .end_s5_valid           (end_s5.valid),

@@ -13,7 +13,7 @@ SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv eq/lth_eq_twiddle_pkg.sv eq
 	$(CURDIR)/tb_adapt.sv
 
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
-	--x-initial unique --x-assign unique --top-module tb_adapt -j $(JOBS) $(CURDIR)/../waivers.vlt
+	--x-initial unique --x-assign unique --top-module tb_adapt -j $(JOBS) $(ROOT)/rtl/eq/lint/waivers.vlt
 
 .PHONY: test clean
 

@@ -12,10 +12,11 @@ module tb_adapt;
   localparam int C = centre(LANES);
   localparam int U = N + 64;
 
-  // Engine pipeline: cycles from a period end's arrival to the new working
-  // taps (with the update and time-clamp pulses and the pending flag's fall),
-  // and to the first bank write
+  // Engine pipeline: cycles from a period end's arrival to the updated working
+  // taps (with the update and time-clamp pulses), to the initialized working
+  // taps, and to the first bank write
   localparam longint TAPS_DELAY = 6;
+  localparam longint INIT_DELAY = 1;
   localparam longint WRITE_DELAY = 11;
 
   // Beat k + U reaches the filter no earlier than this many cycles after beat k reached the engine
@@ -175,7 +176,6 @@ module tb_adapt;
   int cfg_ntaps;
   int cfg_period;
   bit init_wait;
-  longint serve_until;
   cplx_t acc[FILTERS][TAPS];
   taps_t working;
   taps_t visible;
@@ -227,7 +227,6 @@ module tb_adapt;
     cfg_ntaps = TAPS;
     cfg_period = 1024;
     init_wait = 1'b0;
-    serve_until = -1;
     visible_at = -1;
     for (int f = 0; f < FILTERS; f++) begin
       for (int t = 0; t < TAPS; t++) begin
@@ -254,9 +253,9 @@ module tb_adapt;
     if (!ok) fail(what);
   endfunction
 
-  // The pending flag as the registers see it in this cycle
-  function automatic bit model_pending(bit marked_init);
-    return init_wait || marked_init || cycle <= serve_until;
+  // The engine's flag rises in the cycle after it takes the marked beat
+  function automatic bit model_pending();
+    return init_wait;
   endfunction
 
   // Period end of beat k: update or initialization, window, transform
@@ -293,10 +292,9 @@ module tb_adapt;
     end
 
     next_visible = working;
-    visible_at   = cycle + TAPS_DELAY;
+    visible_at   = cycle + (init ? INIT_DELAY : TAPS_DELAY);
     if (init) begin
       inits++;
-      serve_until = cycle + TAPS_DELAY - 1;
     end else if (adapt_h) begin
       updates++;
       exp_update[cycle+TAPS_DELAY] = 1'b1;
@@ -496,9 +494,11 @@ module tb_adapt;
     end
     if (cycle % 1000 == 999) draw_stretch();
 
-    // Load-set writes stay clear of a pending initialization
+    // Load-set writes stay clear of a pending initialization, including the
+    // cycle in which only the registers show it
     marked_init = tracker_adapt_valid && tracker_adapt_mark && in_cfg.init;
-    regs_adapt_load_write = !model_pending(marked_init) && int'($urandom_range(99)) < load_rate;
+    regs_adapt_load_write = !model_pending() && !marked_init &&
+        int'($urandom_range(99)) < load_rate;
     regs_adapt_load_filter = 2'($urandom);
     regs_adapt_load_index = TAP_INDEX_W'($urandom_range(0, TAPS - 1));
     regs_adapt_load_imag = 1'($urandom);
@@ -512,7 +512,7 @@ module tb_adapt;
     regs_adapt_tap_index = TAP_INDEX_W'($urandom_range(0, TAPS - 1));
 
     #1;
-    check_outputs(marked_init);
+    check_outputs();
 
     if (tracker_adapt_valid) begin
       model_beat(tracker_adapt_mark, in_cfg.init, in_cfg.adapt_h, int'(in_cfg.mu_h),
@@ -530,7 +530,7 @@ module tb_adapt;
     cycle++;
   endtask
 
-  function automatic void check_outputs(bit marked_init);
+  function automatic void check_outputs();
     cplx_t expected_tap;
     string what;
 
@@ -586,8 +586,8 @@ module tb_adapt;
     if (exp_sat.exists(cycle)) exp_sat.delete(cycle);
 
     // Pending flag
-    check(adapt_regs_init_pending === model_pending(marked_init), $sformatf(
-          "pending %b, expected %b", adapt_regs_init_pending, model_pending(marked_init)));
+    check(adapt_regs_init_pending === model_pending(), $sformatf(
+          "pending %b, expected %b", adapt_regs_init_pending, model_pending()));
 
     // Readback
     expected_tap = regs_adapt_tap_set ? load[regs_adapt_tap_filter][int'(regs_adapt_tap_index)] :
@@ -658,8 +658,6 @@ module tb_adapt;
     end
 
     // Drain: every scheduled event must have been seen
-    tracker_adapt_valid = 1'b0;
-    ingress_adapt_valid = 1'b0;
     repeat (int'(WRITE_DELAY) + N + 4) drive_cycle_idle();
     check(exp_write.num() == 0 && exp_swap.num() == 0, "events left at the end");
 
@@ -684,7 +682,7 @@ module tb_adapt;
     ingress_adapt_valid   = 1'b0;
     regs_adapt_load_write = 1'b0;
     #1;
-    check_outputs(1'b0);
+    check_outputs();
     cycle++;
   endtask
 

@@ -13,7 +13,7 @@ SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv common/lth_delay_mem.sv eq/
 	$(CURDIR)/tb_ingress.sv
 
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
-	--x-initial unique --x-assign unique --top-module tb_ingress -j $(JOBS) $(CURDIR)/../waivers.vlt
+	--x-initial unique --x-assign unique --top-module tb_ingress -j $(JOBS) $(ROOT)/rtl/eq/lint/waivers.vlt
 
 .PHONY: test clean
 
