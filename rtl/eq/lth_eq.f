@@ -6,5 +6,6 @@ rtl/eq/lth_eq_fft.sv
 rtl/eq/lth_eq_filter.sv
 rtl/eq/lth_eq_pol_tracker.sv
 rtl/eq/lth_eq_adapt.sv
+rtl/eq/lth_eq_regs_stats.sv
 rtl/eq/lth_eq_regs.sv
 rtl/eq/lth_eq.sv
