@@ -1,0 +1,118 @@
+Design review
+=============
+
+The plan of the equalizer was reviewed before design work by reviewers who
+had no part in it and who saw only the requirements and the plan. They worked
+concrete cases through it and reported only faults they could show (E1 to E5).
+Building the register file against the interface specification added E6 and
+E7, both about rules the specification leaves open. The table keeps each
+failing case, its severity, the fix, and the test or run that covers it.
+
+Tests named ``top:<name>`` are top-level tests in ``dv/eq/tb`` and
+``perf:<name>`` are the target measurements beside them. Unit tests are named
+by their folder in ``dv/eq/unit`` and the test inside it. A check marked
+``planned`` does not exist yet, and its name is filled in when it does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A tracker that applies one matrix to every frequency, placed behind
+       the filter, cannot undo a polarization rotation that sits on the
+       receiver side of the differential group delay. On top of that, taps
+       that change once every 704 beats and learn from a single beat of data
+       lag by radians when the rotation turns at 50 krad/s.
+     - high
+     - The engine accumulates the gradient on every beat over a group of
+       lanes. The tracking targets say where the rotation sits: ahead of a
+       0.1-symbol delay at 50 and 500 krad/s, and behind it at 50 krad/s.
+     - planned: ``perf:track_ahead_50k``, ``perf:track_ahead_500k`` and
+       ``perf:track_behind_50k``, all at ``LANES = 128``
+   * - E2
+     - The update of ``J`` did not fit one clock. The add, four squares,
+       ``3 - p``, a multiply and the rounding all sat on the path from one
+       beat to the next.
+     - high
+     - The step and a norm correction ``-gamma (p - 1) J`` are formed in the
+       delayed part of the loop and pass through the queue, so the ``J``
+       register needs one add a beat. With ``gamma = 1/32`` the loop is
+       stable at ``D_J = 16``.
+     - planned: synthesis of ``lth_eq_pol_tracker``, the ``tracker`` unit
+       test ``norm_long_run`` (the norm over a long run with the largest
+       ``MU_J``), and a proof ``loop_queue`` that the queued step of beat k
+       reaches beat k + ``D_J``
+   * - E3
+     - Taps indexed from zero moved the centre of the filter with
+       ``NTAPS``. With 31 taps the identity fell on odd samples, half a
+       symbol off. Narrowing from 31 to 15 taps kept taps 0 to 14 and
+       dropped the main tap. The engine also added the gradient, which
+       climbs the cost instead of descending it.
+     - medium
+     - Taps sit around a fixed even centre ``C = (TAPS_MAX - 1) / 2``,
+       ``NTAPS`` selects a window symmetric about it, and the update
+       subtracts the gradient.
+     - planned: ``top:ntaps_narrow`` (a converged filter narrowed in
+       ``NTAPS``), ``top:identity`` (pass-through at every ``LANES``) and
+       ``perf:acquisition``
+   * - E4
+     - The blind errors do not see the relative phase of the two outputs, so
+       ``J`` drifts along ``diag(e^{j psi}, e^{-j psi})``. When the relative
+       phase reaches pi/4 the joint sum of the phase recovery cancels.
+     - medium
+     - A slow loop on the differential phase, taken from the fourth powers
+       of the two outputs, adds ``j * delta * (a, b)`` to the queued step.
+       It is a sign loop with a step of ``2**-MU_P`` radian, so it needs no
+       arctangent.
+     - planned: ``perf:relative_phase``, and later a chain test with the
+       phase recovery
+   * - E5
+     - The previous-beat register was not reset. Starting from X, the first
+       step makes ``J`` unknown for good, and after a reset in mid-traffic
+       the first block carries samples from before the reset.
+     - medium
+     - The history starts at zero with a flag that reset clears, and the
+       delay line of the gradient samples is qualified the same way.
+     - planned: ``top:reset`` (reset in mid-traffic with a beat in the first
+       cycle after release), random initial state in every testbench build,
+       and later the gate-level X check
+   * - E6
+     - The specification clears ``COMMIT`` and ``INIT`` in the cycle of the
+       mark and lets a write take effect at the end of its cycle, but does
+       not say which wins when ``CTRL`` is written in the mark cycle. Take a
+       write of ``COMMIT | INIT`` in the cycle a pending commit is taken. If
+       the clear wins, or the write counts as a second ``COMMIT`` while one
+       is pending, ``INIT`` is lost or left behind without a commit, and
+       ``STATUS`` shows nothing pending, so software believes the
+       initialization went out. The same question arises for a shadow write
+       in that cycle, which the table of meeting requests describes as taken
+       "as they stand in the cycle it is taken".
+     - medium
+     - Writes land after the clear. A ``CTRL`` write in the mark cycle
+       requests a new commit, and its ``INIT`` travels with that one. The
+       commit takes the shadows as they stand at the start of the mark
+       cycle, so a shadow write in that cycle waits for the next commit.
+     - ``regs`` unit test ``commit_cycle_writes`` at ``LANES`` 4, 16 and
+       128, and the register model of the ``random`` test
+   * - E7
+     - ``STATUS.INIT_PENDING`` must read 1 from the request until the
+       period end that serves it, but the specification does not say how
+       the registers learn when the marked beat has reached the engine. If
+       the engine shows its own pending flag two cycles after it takes the
+       marked beat, while the registers stop counting the beat as on its
+       way after ``LATENCY + 4`` cycles, ``INIT_PENDING`` reads 0 for one
+       cycle in mid-flight and software may load the next load set too
+       early.
+     - low
+     - The registers count the marked beat as on its way through cycle
+       ``t + LATENCY + 4``. The engine raises ``adapt_regs_init_pending``
+       from the next cycle until the serving period end, and never raises
+       it when the marked beat itself ends the period.
+     - ``regs`` unit test ``init_flow`` (``STATUS`` read in every cycle, an
+       engine stand-in serving 0, 1, 3 and 20 cycles after the beat
+       arrives), and planned: ``top:init_status``
