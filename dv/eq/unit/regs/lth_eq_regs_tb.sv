@@ -1261,6 +1261,19 @@ module lth_eq_regs_tb #(
     check(seen_mark, "commit not taken");
     read_expect("STATUS", 0);
 
+    // A CTRL write with INIT = 0 while the commit is pending withdraws it
+    cycles(INSIDE);
+    write_ok("CTRL", field("CTRL_INIT_MASK") | field("CTRL_COMMIT_MASK"));
+    read_expect("STATUS", field("STATUS_INIT_PENDING_MASK") | field("STATUS_COMMIT_PENDING_MASK"));
+    write_ok("CTRL", 0);
+    read_expect("STATUS", field("STATUS_COMMIT_PENDING_MASK"));
+    read_expect("CTRL", field("CTRL_COMMIT_MASK"));
+    beat();
+    check(seen_mark, "commit after the withdrawal not taken");
+    tick();
+    check(!regs_all_cfg.init, "withdrawn INIT carried by the commit");
+    read_expect("STATUS", 0);
+
     // The engine's own pending flag shows through
     eng_pending  = 1;
     eng_serve_at = cycle + 10;
