@@ -35,11 +35,19 @@ $(BUILD_DIR)/%/Vlth_eq_regs_tb: $(RTL) $(BENCH) $(DPI) $(HEADER) $(WAIVERS)
 	@! grep -q "%Warning" $(BUILD_DIR)/$*/build.log || \
 		{ grep -A3 "%Warning" $(BUILD_DIR)/$*/build.log; rm -f $@; exit 1; }
 
-# The bench and the unit it drives, with every warning on
+# The unit and the bench, with every warning on in both tools
 lint:
+	@mkdir -p $(BUILD_DIR)
 	@for v in $(VARIANTS); do \
+	  verilator --lint-only -Wall $(PARAMS_$$v) --top-module lth_eq_regs \
+	    $(WAIVERS) $(RTL) || exit 1; \
 	  verilator --lint-only --timing -Wall $(PARAMS_$$v) --top-module lth_eq_regs_tb \
 	    $(WAIVERS) $(RTL) $(BENCH) || exit 1; \
+	  for top in lth_eq_regs lth_eq_regs_tb; do \
+	    slang -Wextra $(PARAMS_$$v) --top $$top $(RTL) $$([ $$top = lth_eq_regs ] || echo $(BENCH)) \
+	      > $(BUILD_DIR)/slang.log 2>&1 || { cat $(BUILD_DIR)/slang.log; exit 1; }; \
+	    ! grep -q "warning:" $(BUILD_DIR)/slang.log || { cat $(BUILD_DIR)/slang.log; exit 1; }; \
+	  done; \
 	  echo "$$v: lint clean"; \
 	done
 

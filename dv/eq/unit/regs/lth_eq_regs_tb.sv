@@ -250,13 +250,12 @@ module lth_eq_regs_tb #(
 
   // Values defined by the build
   function automatic logic [31:0] build_value();
-    return (32'(LANES) << field("BUILD_LANES_SHIFT")) |
-        (32'(TAPS) << field("BUILD_TAPS_MAX_SHIFT"));
+    return (LANES << field("BUILD_LANES_SHIFT")) | (TAPS << field("BUILD_TAPS_MAX_SHIFT"));
   endfunction
 
   function automatic logic [31:0] timing_value();
-    return (32'(LATENCY_SPEC) << field("TIMING_LATENCY_SHIFT")) |
-        (32'(D_J_SPEC) << field("TIMING_D_J_SHIFT")) | (32'(U_SPEC) << field("TIMING_U_SHIFT"));
+    return (LATENCY_SPEC << field("TIMING_LATENCY_SHIFT")) |
+        (D_J_SPEC << field("TIMING_D_J_SHIFT")) | (U_SPEC << field("TIMING_U_SHIFT"));
   endfunction
 
   function automatic lth_eq_cfg_t reset_config();
@@ -334,8 +333,8 @@ module lth_eq_regs_tb #(
       "MONITOR": value = 32'(m_shadow.mon_block);
       "XCORR_THR": value = m_shadow.xcorr_thr;
       "TAP_SEL":
-      value = (32'(m_tap_index) << field("TAP_SEL_INDEX_SHIFT")) |
-          (32'(m_tap_filter) << field("TAP_SEL_FILTER_SHIFT")) |
+      value = (m_tap_index << field("TAP_SEL_INDEX_SHIFT")) |
+          (m_tap_filter << field("TAP_SEL_FILTER_SHIFT")) |
           (m_tap_set ? field("TAP_SEL_SET_MASK") : 0);
       "TAP_RE": begin
         if (m_tap_set) value = sign_extend(longint'(m_load_re[m_tap_filter][m_tap_index]), 24);
@@ -705,7 +704,7 @@ module lth_eq_regs_tb #(
     drive_penable = 0;
   endtask
 
-  task automatic write_ok(string name, logic [31:0] data, int index = 0);
+  task automatic write_reg(string name, logic [31:0] data, int index = 0);
     bit error;
     apb_write(offset_of(name, index), data, error);
     check(!error, $sformatf("write of %s refused", name));
@@ -815,16 +814,16 @@ module lth_eq_regs_tb #(
     read_expect("PERIOD", 1024);
     read_expect("MONITOR", 8);
     read_expect("XCORR_THR", 32'hFFFF_FFFF);
-    read_expect("BUILD", 32'(LANES) | (32'(TAPS) << 16));
-    read_expect("TIMING", 32'(LATENCY_SPEC) | (32'(D_J_SPEC) << 8) | (32'(U_SPEC) << 16));
+    read_expect("BUILD", LANES | (TAPS << 16));
+    read_expect("TIMING", LATENCY_SPEC | (D_J_SPEC << 8) | (U_SPEC << 16));
     check(regs_all_cfg === reset_config(), "active configuration after reset");
 
     // Both tap sets start as the identity filter
     for (int set = 0; set < 2; set++) begin
       for (int f = 0; f < FILTERS; f++) begin
         for (int t = 0; t < TAPS; t++) begin
-          write_ok("TAP_SEL", (t << field("TAP_SEL_INDEX_SHIFT")) | (f << field(
-                   "TAP_SEL_FILTER_SHIFT")) | (set != 0 ? field("TAP_SEL_SET_MASK") : 0));
+          write_reg("TAP_SEL", (t << field("TAP_SEL_INDEX_SHIFT")) | (f << field(
+                    "TAP_SEL_FILTER_SHIFT")) | (set != 0 ? field("TAP_SEL_SET_MASK") : 0));
           read_expect("TAP_RE", identity_tap(f, t));
           read_expect("TAP_IM", 0);
         end
@@ -852,19 +851,19 @@ module lth_eq_regs_tb #(
     end
 
     // Field edges
-    write_ok("NTAPS", 1);
+    write_reg("NTAPS", 1);
     read_expect("NTAPS", 1);
-    write_ok("NTAPS", TAPS);
+    write_reg("NTAPS", TAPS);
     read_expect("NTAPS", TAPS);
-    write_ok("PERIOD", U_SPEC);
+    write_reg("PERIOD", U_SPEC);
     read_expect("PERIOD", U_SPEC);
-    write_ok("PERIOD", 65535);
+    write_reg("PERIOD", 65535);
     read_expect("PERIOD", 65535);
-    write_ok("TAP_SEL", TAPS - 1);
+    write_reg("TAP_SEL", TAPS - 1);
     read_expect("TAP_SEL", TAPS - 1);
 
     // The write-only and self-clearing bits of CTRL
-    write_ok("CTRL", field("CTRL_CLEAR_MASK"));
+    write_reg("CTRL", field("CTRL_CLEAR_MASK"));
     read_expect("CTRL", 0);
 
     // Ones written to a write-one-to-clear register with nothing set leave it clear
@@ -912,7 +911,7 @@ module lth_eq_regs_tb #(
         apb_write(12'(entry_offset[i]), legal_value(entry_name[i]), error);
     end
     // Working set selected, with a tap that is not zero
-    write_ok("TAP_SEL", (CENTRE << field("TAP_SEL_INDEX_SHIFT")));
+    write_reg("TAP_SEL", (CENTRE << field("TAP_SEL_INDEX_SHIFT")));
     snapshot(old_values);
     load_before = eng_load_re;
 
@@ -945,15 +944,13 @@ module lth_eq_regs_tb #(
     // Illegal values
     for (int value = 0; value < 64; value++) begin
       if (value % 2 == 0 || value > TAPS)
-        expect_refused(offset_of("NTAPS"), 32'(value) | ($urandom & 32'hFFFF_FFC0), 4'b1111,
-                       "NTAPS");
+        expect_refused(offset_of("NTAPS"), value | ($urandom & 32'hFFFF_FFC0), 4'b1111, "NTAPS");
       if (value >= TAPS)
-        expect_refused(offset_of("TAP_SEL"), 32'(value) | field("TAP_SEL_SET_MASK"), 4'b1111,
-                       "INDEX");
+        expect_refused(offset_of("TAP_SEL"), value | field("TAP_SEL_SET_MASK"), 4'b1111, "INDEX");
     end
     for (int k = 0; k < 40; k++) begin
       int value = (k < 8) ? U_SPEC - 1 - k : $urandom_range(0, U_SPEC - 1);
-      expect_refused(offset_of("PERIOD"), 32'(value) | ($urandom & 32'hFFFF_0000), 4'b1111,
+      expect_refused(offset_of("PERIOD"), value | ($urandom & 32'hFFFF_0000), 4'b1111,
                      "UPDATE_PERIOD");
     end
     expect_refused(offset_of("PERIOD"), 0, 4'b1111, "UPDATE_PERIOD");
@@ -995,26 +992,26 @@ module lth_eq_regs_tb #(
     lth_eq_cfg_t want;
     reset_block();
     want = reset_config();
-    write_ok("ADAPT", 32'h7);
+    write_reg("ADAPT", 32'h7);
     want.adapt_h  = 1;
     want.adapt_j  = 1;
     want.phase_en = 1;
-    write_ok("STEP", 5 | (7 << 8) | (9 << 16) | (11 << 24));
+    write_reg("STEP", 5 | (7 << 8) | (9 << 16) | (11 << 24));
     want.mu_h = 5;
     want.mu_j = 7;
     want.mu_p = 9;
     want.ring_shift = 11;
-    write_ok("NTAPS", 3);
+    write_reg("NTAPS", 3);
     want.ntaps = 3;
-    write_ok("PERIOD", 40000);
+    write_reg("PERIOD", 40000);
     want.period = 40000;
-    write_ok("MONITOR", 2);
+    write_reg("MONITOR", 2);
     want.mon_block = 2;
-    write_ok("XCORR_THR", 32'h1234_5678);
+    write_reg("XCORR_THR", 32'h1234_5678);
     want.xcorr_thr = 32'h1234_5678;
-    write_ok("RING", 32'hABCDE, 63);
+    write_reg("RING", 32'hABCDE, 63);
     want.ring[63] = 20'hABCDE;
-    write_ok("RING", 32'h00001, 0);
+    write_reg("RING", 32'h00001, 0);
     want.ring[0] = 20'h00001;
 
     // Nothing moves before the commit
@@ -1055,9 +1052,9 @@ module lth_eq_regs_tb #(
     check(regs_all_cfg === want, "active copy drifted");
 
     // A second COMMIT while one is pending changes nothing
-    write_ok("NTAPS", 5);
-    write_ok("CTRL", field("CTRL_COMMIT_MASK"));
-    write_ok("CTRL", field("CTRL_COMMIT_MASK"));
+    write_reg("NTAPS", 5);
+    write_reg("CTRL", field("CTRL_COMMIT_MASK"));
+    write_reg("CTRL", field("CTRL_COMMIT_MASK"));
     beat();
     check(seen_mark, "commit not taken");
     cycles(INSIDE + 4);
@@ -1070,15 +1067,15 @@ module lth_eq_regs_tb #(
     int taken;
     int last;
     reset_block();
-    write_ok("MONITOR", 1);
-    write_ok("CTRL", field("CTRL_COMMIT_MASK"));
+    write_reg("MONITOR", 1);
+    write_reg("CTRL", field("CTRL_COMMIT_MASK"));
     beat();
     check(seen_mark, "first commit not taken");
     taken = cycle - 1;
 
     // A second commit waits while the marked beat is inside, on continuous beats
-    write_ok("MONITOR", 2);
-    write_ok("CTRL", field("CTRL_COMMIT_MASK"));
+    write_reg("MONITOR", 2);
+    write_reg("CTRL", field("CTRL_COMMIT_MASK"));
     drive_valid = 1;
     while (cycle <= taken + INSIDE + 2) begin
       int now = cycle;
@@ -1093,8 +1090,8 @@ module lth_eq_regs_tb #(
     last = taken + INSIDE + 1;
 
     // With a gap: the first beat after the window takes it
-    write_ok("MONITOR", 3);
-    write_ok("CTRL", field("CTRL_COMMIT_MASK"));
+    write_reg("MONITOR", 3);
+    write_reg("CTRL", field("CTRL_COMMIT_MASK"));
     while (cycle < last + INSIDE + 9) tick();
     beat();
     check(seen_mark, "commit after a gap not taken");
@@ -1103,8 +1100,8 @@ module lth_eq_regs_tb #(
     check(regs_all_cfg.mon_block == 3, "third commit value");
 
     // Beats only inside the window, then exactly one cycle past it
-    write_ok("MONITOR", 4);
-    write_ok("CTRL", field("CTRL_COMMIT_MASK"));
+    write_reg("MONITOR", 4);
+    write_reg("CTRL", field("CTRL_COMMIT_MASK"));
     while (cycle < taken + INSIDE) tick();
     beat();
     check(!seen_mark, "commit taken on the last cycle inside");
@@ -1118,9 +1115,9 @@ module lth_eq_regs_tb #(
     reset_block();
 
     // COMMIT written in the cycle a pending commit is taken requests another
-    write_ok("NTAPS", 5);
-    write_ok("CTRL", field("CTRL_COMMIT_MASK"));
-    write_ok("NTAPS", 7);
+    write_reg("NTAPS", 5);
+    write_reg("CTRL", field("CTRL_COMMIT_MASK"));
+    write_reg("NTAPS", 7);
     drive_psel   = 1;
     drive_pwrite = 1;
     drive_paddr  = offset_of("CTRL");
@@ -1160,7 +1157,7 @@ module lth_eq_regs_tb #(
     read_expect("CTRL", 0);
 
     // Third commit carries the late write, without INIT
-    write_ok("CTRL", field("CTRL_COMMIT_MASK"));
+    write_reg("CTRL", field("CTRL_COMMIT_MASK"));
     cycles(INSIDE);
     beat();
     check(seen_mark, "third commit not taken");
@@ -1169,12 +1166,12 @@ module lth_eq_regs_tb #(
           "late write not carried by the next commit");
 
     // INIT written without COMMIT waits in the shadow
-    write_ok("CTRL", field("CTRL_INIT_MASK"));
+    write_reg("CTRL", field("CTRL_INIT_MASK"));
     read_expect("CTRL", field("CTRL_INIT_MASK"));
     cycles(INSIDE);
     beat();
     check(!seen_mark, "INIT alone requested a commit");
-    write_ok("CTRL", field("CTRL_INIT_MASK") | field("CTRL_COMMIT_MASK"));
+    write_reg("CTRL", field("CTRL_INIT_MASK") | field("CTRL_COMMIT_MASK"));
     beat();
     check(seen_mark, "INIT commit not taken");
     tick();
@@ -1199,11 +1196,11 @@ module lth_eq_regs_tb #(
       reset_block();
       eng_serve_delay = serve_delay;
       if (init_first) begin
-        write_ok("CTRL", field("CTRL_INIT_MASK"));
-        write_ok("CTRL", field("CTRL_INIT_MASK") | field("CTRL_COMMIT_MASK"));
+        write_reg("CTRL", field("CTRL_INIT_MASK"));
+        write_reg("CTRL", field("CTRL_INIT_MASK") | field("CTRL_COMMIT_MASK"));
       end else begin
-        write_ok("CTRL", field("CTRL_COMMIT_MASK"));
-        write_ok("CTRL", field("CTRL_INIT_MASK"));
+        write_reg("CTRL", field("CTRL_COMMIT_MASK"));
+        write_reg("CTRL", field("CTRL_INIT_MASK"));
       end
       request = cycle - 1;
       beat_at[request+beat_offset] = 1;
@@ -1248,14 +1245,14 @@ module lth_eq_regs_tb #(
 
     // INIT written alone reads 0 in INIT_PENDING
     reset_block();
-    write_ok("CTRL", field("CTRL_INIT_MASK"));
+    write_reg("CTRL", field("CTRL_INIT_MASK"));
     read_expect("STATUS", 0);
     read_expect("CTRL", field("CTRL_INIT_MASK"));
     cycles(2);
     read_expect("STATUS", 0);
 
     // A commit without INIT does not set INIT_PENDING
-    write_ok("CTRL", field("CTRL_COMMIT_MASK"));
+    write_reg("CTRL", field("CTRL_COMMIT_MASK"));
     read_expect("STATUS", field("STATUS_COMMIT_PENDING_MASK"));
     beat();
     check(seen_mark, "commit not taken");
@@ -1263,9 +1260,9 @@ module lth_eq_regs_tb #(
 
     // A CTRL write with INIT = 0 while the commit is pending withdraws it
     cycles(INSIDE);
-    write_ok("CTRL", field("CTRL_INIT_MASK") | field("CTRL_COMMIT_MASK"));
+    write_reg("CTRL", field("CTRL_INIT_MASK") | field("CTRL_COMMIT_MASK"));
     read_expect("STATUS", field("STATUS_INIT_PENDING_MASK") | field("STATUS_COMMIT_PENDING_MASK"));
-    write_ok("CTRL", 0);
+    write_reg("CTRL", 0);
     read_expect("STATUS", field("STATUS_COMMIT_PENDING_MASK"));
     read_expect("CTRL", field("CTRL_COMMIT_MASK"));
     beat();
@@ -1283,8 +1280,8 @@ module lth_eq_regs_tb #(
   endtask
 
   task automatic select_tap(int filter, int index, bit set);
-    write_ok("TAP_SEL", (index << field("TAP_SEL_INDEX_SHIFT")) | (filter << field(
-             "TAP_SEL_FILTER_SHIFT")) | (set ? field("TAP_SEL_SET_MASK") : 0));
+    write_reg("TAP_SEL", (index << field("TAP_SEL_INDEX_SHIFT")) | (filter << field(
+              "TAP_SEL_FILTER_SHIFT")) | (set ? field("TAP_SEL_SET_MASK") : 0));
   endtask
 
   task automatic t_taps();
@@ -1303,8 +1300,8 @@ module lth_eq_regs_tb #(
     for (int f = 0; f < FILTERS; f++) begin
       for (int t = 0; t < TAPS; t++) begin
         select_tap(f, t, 0);
-        read_expect("TAP_RE", 32'(eng_work_re[f][t]));
-        read_expect("TAP_IM", 32'(eng_work_im[f][t]));
+        read_expect("TAP_RE", eng_work_re[f][t]);
+        read_expect("TAP_IM", eng_work_im[f][t]);
       end
     end
 
@@ -1315,8 +1312,8 @@ module lth_eq_regs_tb #(
       logic [31:0] re = $urandom;
       logic [31:0] im = $urandom;
       select_tap(f, t, 1);
-      write_ok("TAP_RE", re);
-      write_ok("TAP_IM", im);
+      write_reg("TAP_RE", re);
+      write_reg("TAP_IM", im);
       read_expect("TAP_RE", sign_extend(longint'(re), 24));
       read_expect("TAP_IM", sign_extend(longint'(im), 24));
       check(eng_load_re[f][t] == int'(sign_extend(longint'(re), 24
@@ -1324,15 +1321,15 @@ module lth_eq_regs_tb #(
             "load set %0d/%0d not written", f, t));
     end
     select_tap(3, CENTRE, 1);
-    write_ok("TAP_RE", 32'h0080_0000);
+    write_reg("TAP_RE", 32'h0080_0000);
     read_expect("TAP_RE", 32'hFF80_0000);
-    write_ok("TAP_IM", 32'hFF7F_FFFF);
+    write_reg("TAP_IM", 32'hFF7F_FFFF);
     read_expect("TAP_IM", 32'h007F_FFFF);
 
     // The working taps stay as they were
     for (int f = 0; f < FILTERS; f++) begin
       select_tap(f, CENTRE, 0);
-      read_expect("TAP_RE", 32'(eng_work_re[f][CENTRE]));
+      read_expect("TAP_RE", eng_work_re[f][CENTRE]);
     end
 
     // Writes with SET = 0 are refused and reach nothing
@@ -1359,10 +1356,10 @@ module lth_eq_regs_tb #(
     eng_change_index = TAP_INDEX_W'(2);
     eng_change_re = value ^ 32'h0055_5555;
     tick();
-    check(seen_prdata == 32'(value), "tap read in its change cycle");
+    check(seen_prdata == value, "tap read in its change cycle");
     drive_psel = 0;
     drive_penable = 0;
-    read_expect("TAP_RE", 32'(value ^ 32'h0055_5555));
+    read_expect("TAP_RE", value ^ 32'h0055_5555);
     check(regs_all_cfg === reset_config(), "tap accesses reached the active copy");
   endtask
 
@@ -1440,7 +1437,7 @@ module lth_eq_regs_tb #(
     reset_block();
     tick();
     dut.u_stats.updates <= 32'hFFFF_FFFD;
-    dut.u_stats.saturated[0] <= 32'hFFFF_FFFF - 32'(LANES) - 32'(LANES / 2);
+    dut.u_stats.saturated[0] <= 32'hFFFF_FFFF - LANES - LANES / 2;
     dut.u_stats.saturated[1] <= 32'hFFFF_FFF0;
     m_updates = 64'hFFFF_FFFD;
     m_sat[0]  = 64'hFFFF_FFFF - longint'(LANES) - longint'(LANES) / 2;
@@ -1454,7 +1451,7 @@ module lth_eq_regs_tb #(
     drive_update = 0;
     drive_out_valid = 0;
     read_expect("CNT_UPDATES", 32'hFFFF_FFFE);
-    read_expect("CNT_SAT_X", 32'hFFFF_FFFF - 32'(LANES / 2));
+    read_expect("CNT_SAT_X", 32'hFFFF_FFFF - LANES / 2);
 
     drive_update = 1;
     drive_out_valid = 1;
@@ -1474,7 +1471,7 @@ module lth_eq_regs_tb #(
     read_expect("CNT_UPDATES", 32'hFFFF_FFFF);
     read_expect("CNT_SAT_X", 32'hFFFF_FFFF);
     read_expect("CNT_SAT_Y", 32'hFFFF_FFFF);
-    write_ok("CTRL", field("CTRL_CLEAR_MASK"));
+    write_reg("CTRL", field("CTRL_CLEAR_MASK"));
     read_expect("CNT_UPDATES", 0);
     read_expect("CNT_SAT_X", 0);
     read_expect("CNT_SAT_Y", 0);
@@ -1497,18 +1494,18 @@ module lth_eq_regs_tb #(
       idle_inputs();
       read_expect("STICKY", field(bit_names[b]));
       check(!irq, "irq with everything masked");
-      write_ok("IRQ_MASK", ~field(bit_names[b]));
+      write_reg("IRQ_MASK", ~field(bit_names[b]));
       tick();
       check(!irq, "irq from a masked bit");
-      write_ok("IRQ_MASK", field(bit_names[b]));
+      write_reg("IRQ_MASK", field(bit_names[b]));
       tick();
       check(irq, $sformatf("irq from %s", bit_names[b]));
-      write_ok("STICKY", ~field(bit_names[b]));
+      write_reg("STICKY", ~field(bit_names[b]));
       read_expect("STICKY", field(bit_names[b]));
-      write_ok("STICKY", field(bit_names[b]));
+      write_reg("STICKY", field(bit_names[b]));
       read_expect("STICKY", 0);
       check(!irq, "irq after clearing");
-      write_ok("IRQ_MASK", 0);
+      write_reg("IRQ_MASK", 0);
     end
 
     // A clear racing a new event keeps the new one
@@ -1527,10 +1524,10 @@ module lth_eq_regs_tb #(
     tick();
     idle_inputs();
     read_expect("STICKY", field("STICKY_J_SAT_MASK"));
-    write_ok("IRQ_MASK", field("STICKY_ALL_MASK"));
+    write_reg("IRQ_MASK", field("STICKY_ALL_MASK"));
     tick();
     check(irq, "irq with J_SAT set and unmasked");
-    write_ok("STICKY", field("STICKY_J_SAT_MASK"));
+    write_reg("STICKY", field("STICKY_J_SAT_MASK"));
     tick();
     check(!irq, "irq after the last clear");
   endtask
@@ -1560,13 +1557,13 @@ module lth_eq_regs_tb #(
 
   task automatic t_reset_mid_traffic();
     reset_block();
-    write_ok("IRQ_MASK", field("STICKY_ALL_MASK"));
-    write_ok("NTAPS", 1);
-    write_ok("CTRL", field("CTRL_COMMIT_MASK") | field("CTRL_INIT_MASK"));
+    write_reg("IRQ_MASK", field("STICKY_ALL_MASK"));
+    write_reg("NTAPS", 1);
+    write_reg("CTRL", field("CTRL_COMMIT_MASK") | field("CTRL_INIT_MASK"));
     beat();
     check(seen_mark, "commit before reset not taken");
-    write_ok("ADAPT", 1);
-    write_ok("CTRL", field("CTRL_COMMIT_MASK"));
+    write_reg("ADAPT", 1);
+    write_reg("CTRL", field("CTRL_COMMIT_MASK"));
     drive_tap_sat = 1;
     drive_update  = 1;
     tick();
