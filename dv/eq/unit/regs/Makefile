@@ -11,7 +11,7 @@ RTL := $(ROOT)/rtl/eq/lth_eq_pkg.sv \
 BENCH := $(ROOT)/dv/eq/unit/regs/lth_eq_regs_tb.sv
 DPI := $(ROOT)/dv/eq/unit/regs/regs_header.c
 HEADER := $(ROOT)/sw/lth_eq_regs.h
-WAIVERS := $(ROOT)/dv/eq/unit/regs/waivers.vlt
+WAIVERS := $(ROOT)/rtl/eq/lint/waivers.vlt $(ROOT)/dv/eq/unit/regs/waivers.vlt
 
 VARIANTS := lanes4 lanes16 lanes128
 PARAMS_lanes4 := -GLANES=4
