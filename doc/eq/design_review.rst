@@ -5,7 +5,7 @@ The plan of the equalizer was reviewed before design work by reviewers who
 had no part in it and who saw only the requirements and the plan. They worked
 concrete cases through it and reported only faults they could show (E1 to E5).
 Building the register file against the interface specification added E6 and
-E7, both about rules the specification leaves open. The table keeps each
+E7, both about rules the specification left open. The table keeps each
 failing case, its severity, the fix, and the test or run that covers it.
 
 Tests named ``top:<name>`` are top-level tests in ``dv/eq/tb`` and
@@ -97,6 +97,8 @@ by their folder in ``dv/eq/unit`` and the test inside it. A check marked
        requests a new commit, and its ``INIT`` travels with that one. The
        commit takes the shadows as they stand at the start of the mark
        cycle, so a shadow write in that cycle waits for the next commit.
+       The table of meeting requests in the interface specification now
+       carries this rule.
      - ``regs`` unit test ``commit_cycle_writes`` at ``LANES`` 4, 16 and
        128, and the register model of the ``random`` test
    * - E7
@@ -112,7 +114,8 @@ by their folder in ``dv/eq/unit`` and the test inside it. A check marked
      - The registers count the marked beat as on its way through cycle
        ``t + LATENCY + 4``. The engine raises ``adapt_regs_init_pending``
        from the next cycle until the serving period end, and never raises
-       it when the marked beat itself ends the period.
+       it when the marked beat itself ends the period. The architecture
+       document now gives this timing for the engine.
      - ``regs`` unit test ``init_flow`` (``STATUS`` read in every cycle, an
        engine stand-in serving 0, 1, 3 and 20 cycles after the beat
        arrives), and planned: ``top:init_status``
