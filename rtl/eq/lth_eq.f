@@ -12,5 +12,6 @@ rtl/eq/lth_eq_pol_tracker.sv
 rtl/eq/lth_eq_adapt_acc.sv
 rtl/eq/lth_eq_adapt_dft.sv
 rtl/eq/lth_eq_adapt.sv
+rtl/eq/lth_eq_regs_stats.sv
 rtl/eq/lth_eq_regs.sv
 rtl/eq/lth_eq.sv

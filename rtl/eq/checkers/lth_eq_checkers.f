@@ -3,3 +3,4 @@ rtl/eq/checkers/lth_eq_fft_checker.sv
 rtl/eq/checkers/lth_eq_filter_checker.sv
 rtl/eq/checkers/lth_eq_ingress_checker.sv
 rtl/eq/checkers/lth_eq_adapt_checker.sv
+rtl/eq/checkers/lth_eq_regs_checker.sv
