@@ -162,6 +162,7 @@ module lth_eq_tb_top #(
   int accepted;
   int presented;
   longint marked_cycle;
+  longint init_served_cycle;
   int commits_taken;
   int commit_beats[$];
   expect_t expect_q[$];
@@ -271,6 +272,13 @@ module lth_eq_tb_top #(
     return expect_q.size() == 0 && cycle > last_accept_cycle + QUIET_CYCLES;
   endfunction
 
+  // Monitors, counters and J settle within LATENCY + 16 cycles of a beat
+  localparam int SETTLE_CYCLES = LATENCY + 16;
+
+  function automatic bit settled();
+    return cycle > last_accept_cycle + SETTLE_CYCLES;
+  endfunction
+
   // Read value and the mask of the bits the testbench knows in this cycle
   function automatic void read_predict(logic [11:0] addr, output logic [31:0] value,
                                        output logic [31:0] mask);
@@ -288,7 +296,7 @@ module lth_eq_tb_top #(
       ADDR_CTRL: value = {30'd0, ctrl_init, ctrl_commit};
       ADDR_STATUS: begin
         value = {30'd0, ctrl_commit, (ctrl_commit && ctrl_init) || regs[13] != 0};
-        if (!quiet() && !(ctrl_commit && ctrl_init)) mask = 32'h2;
+        if (value[0] == 1'b0 && cycle <= init_served_cycle + SETTLE_CYCLES) mask = 32'h2;
       end
       ADDR_STICKY: begin
         value = 32'(regs[12]);
@@ -314,7 +322,7 @@ module lth_eq_tb_top #(
           if (addr >= ADDR_CNT_UPDATES) value = 32'(regs[9+((addr-ADDR_CNT_UPDATES)>>2)]);
           else if (addr >= ADDR_MON_POW_X) value = 32'(regs[4+((addr-ADDR_MON_POW_X)>>2)]);
           else value = 32'(regs[(addr-ADDR_J_A_RE)>>2]);
-          if (!quiet()) mask = '0;
+          if (!settled()) mask = '0;
         end
       end
     endcase
@@ -382,6 +390,7 @@ module lth_eq_tb_top #(
     accepted = 0;
     presented = 0;
     marked_cycle = -1000000;
+    init_served_cycle = -1000000;
     last_accept_cycle = -1000000;
     expect_q.delete();
     commit_beats.delete();
@@ -400,6 +409,8 @@ module lth_eq_tb_top #(
     int smp[SMP_WORDS];
     int words[CFG_WORDS];
     int sym[SYM_WORDS];
+    int regs[15];
+    bit pending;
     expect_t entry;
 
     for (int p = 0; p < 2; p++) begin
@@ -420,7 +431,11 @@ module lth_eq_tb_top #(
       if (verbose) $display("[%0d] commit taken by beat %0d", cycle, accepted);
     end
 
+    lth_eq_model_regs(regs);
+    pending = regs[13] != 0;
     lth_eq_model_push(smp, sym);
+    lth_eq_model_regs(regs);
+    if (pending && regs[13] == 0) init_served_cycle = cycle;
     entry.beat = accepted;
     entry.due = cycle + LATENCY;
     entry.sym = sym;

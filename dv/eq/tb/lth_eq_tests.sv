@@ -537,6 +537,40 @@ class lth_eq_tests;
     end
   endtask
 
+  // STATUS, J and the monitors read back to back while beats flow with pauses
+  // of every length, around commits with and without INIT
+  task automatic test_init_status();
+    cfg_t c;
+    int polls;
+    plant_static(0, 0.2, 20.0, int'(seed));
+    c = cfg_link(0, 0);
+    c.mon_block = 1;
+    write_cfg(c);
+    for (int round = 0; round < 8; round++) begin
+      int id;
+      logic [31:0] data;
+      bit err;
+      int taken;
+      taken = commits_taken;
+      c.period = (round % 2 == 0) ? U : U + $urandom_range(40);
+      reg_write(ADDR_PERIOD, 32'(c.period));
+      reg_write(ADDR_CTRL, {30'd0, 1'(round % 3 != 2), 1'b1});
+      run_plant($urandom_range(3 * U / 2, U / 2));
+      polls = 0;
+      while (stim_q.size() > 0 || polls < 3 * SETTLE_CYCLES) begin
+        id = apb_post(0, (polls % 3 == 0) ? ADDR_STATUS :
+                      (polls % 3 == 1) ? ADDR_J_A_RE + 12'(4 * $urandom_range(3)) :
+                      ADDR_MON_POW_X + 12'(4 * $urandom_range(4)), 0);
+        apb_wait(id, data, err);
+        polls++;
+        if (polls % 50 == 0 && stim_q.size() == 0) queue_plant($urandom_range(40, 1));
+      end
+      if (commits_taken != taken + 1) fail_text("commit not taken");
+    end
+    settle();
+    read_state();
+  endtask
+
   // Commits that change both polarizations at once, back to back, and against
   // pending commits and shadow writes
   task automatic test_commits();
@@ -676,7 +710,8 @@ class lth_eq_tests;
       "sop_fast": test_sop_fast();
       "gaps": test_gaps();
       "reset": test_reset();
-      "ntaps": test_ntaps();
+      "ntaps_narrow": test_ntaps();
+      "init_status": test_init_status();
       "commits": test_commits();
       "ring_ntaps": test_ring_ntaps();
       "extremes": test_extremes();
