@@ -125,14 +125,6 @@ module lth_eq_fft_butterfly
     return result;
   endfunction
 
-  function automatic link_t round_only(wide_cplx_t value, int shift);
-    link_t result;
-
-    result.re = LINK_W'(round_shift(value.re, shift));
-    result.im = LINK_W'(round_shift(value.im, shift));
-    return result;
-  endfunction
-
   // A forward general butterfly hands on its twiddle product rounded but not
   // yet clamped, because the clamp does not fit in the multiply cycle. Every
   // forward butterfly clamps its inputs instead, ahead of its add.
@@ -187,52 +179,48 @@ module lth_eq_fft_butterfly
 
   end else if (!INVERSE) begin : g_forward
 
-    // Sum and difference. The difference is held twice, once for each
-    // product component, because every bit of it fans out to all the rows of
-    // both constant products.
+    // Sum and difference
     logic signed [SUM_W-1:0] sum_re_q;
     logic signed [SUM_W-1:0] sum_im_q;
-    wide_cplx_t diff;
-    wide_cplx_t [1:0] diff_wide;
-
-    assign diff = subtract(widen(operand_a), widen(operand_b));
+    logic signed [SUM_W-1:0] diff_re_q;
+    logic signed [SUM_W-1:0] diff_im_q;
 
     always_ff @(posedge clk) begin
       if (in_valid) begin
-        sum_re_q <= SUM_W'(operand_a.re) + SUM_W'(operand_b.re);
-        sum_im_q <= SUM_W'(operand_a.im) + SUM_W'(operand_b.im);
+        sum_re_q  <= SUM_W'(operand_a.re) + SUM_W'(operand_b.re);
+        sum_im_q  <= SUM_W'(operand_a.im) + SUM_W'(operand_b.im);
+        diff_re_q <= SUM_W'(operand_a.re) - SUM_W'(operand_b.re);
+        diff_im_q <= SUM_W'(operand_a.im) - SUM_W'(operand_b.im);
       end
     end
 
-    for (genvar copy = 0; copy < 2; copy++) begin : g_diff_copy
-      logic signed [SUM_W-1:0] diff_re_q;
-      logic signed [SUM_W-1:0] diff_im_q;
+    // Twiddle product and rounding. We read the difference as offset binary,
+    // its sign bit inverted, and take the offset back in the constant term.
+    // No row of the constant products then repeats the sign bit, which would
+    // load that one flop with hundreds of gates.
+    localparam wide_t OFFSET = wide_t'(1) <<< (SUM_W - 1);
+    localparam wide_t ROUND = wide_t'(1) <<< (TW_FRAC + SCALE - 1);
+    localparam wide_t BIAS_RE = ROUND - OFFSET * (TW_RE - TW_IM);
+    localparam wide_t BIAS_IM = ROUND - OFFSET * (TW_RE + TW_IM);
 
-      (* keep *)
-      always_ff @(posedge clk) begin
-        if (in_valid) begin
-          diff_re_q <= diff.re[SUM_W-1:0];
-          diff_im_q <= diff.im[SUM_W-1:0];
-        end
-      end
-
-      assign diff_wide[copy].re = WIDE_W'(diff_re_q);
-      assign diff_wide[copy].im = WIDE_W'(diff_im_q);
-    end
-
-    // Twiddle product and rounding
     wide_cplx_t sum_wide;
+    wide_t offset_re;
+    wide_t offset_im;
     wide_cplx_t product;
 
     assign sum_wide.re = WIDE_W'(sum_re_q);
     assign sum_wide.im = WIDE_W'(sum_im_q);
-    assign product.re  = twiddle_product(diff_wide[0]).re;
-    assign product.im  = twiddle_product(diff_wide[1]).im;
+    assign offset_re   = WIDE_W'({~diff_re_q[SUM_W-1], diff_re_q[SUM_W-2:0]});
+    assign offset_im   = WIDE_W'({~diff_im_q[SUM_W-1], diff_im_q[SUM_W-2:0]});
+    assign product.re  = offset_re * TW_RE - offset_im * TW_IM + BIAS_RE;
+    assign product.im  = offset_im * TW_RE + offset_re * TW_IM + BIAS_IM;
 
     always_ff @(posedge clk) begin
       if (mid_valid) begin
         out_a <= extend(round_saturate(sum_wide, SCALE));
-        out_b <= round_only(product, TW_FRAC + SCALE);
+        out_b <= {
+          LINK_W'(product.re >>> (TW_FRAC + SCALE)), LINK_W'(product.im >>> (TW_FRAC + SCALE))
+        };
       end
     end
 

@@ -2,7 +2,8 @@
 // cycles: tap products, sums with rounding, saturation. The taps sit in two
 // banks. The tap engine writes the bank not in use one natural bin at a time,
 // then arms a swap for a beat number, and from that beat on the filter reads
-// the other bank. Beats are counted at the input from 0 after reset.
+// the other bank. Beats are counted at the input from 0 after reset. Every bin
+// pair exchanges its banks as soon as the next beat to come is the armed one.
 module lth_eq_filter
   import lth_eq_pkg::*;
 #(
@@ -48,56 +49,50 @@ module lth_eq_filter
 
   // Beat count and swap
   logic [BEAT_W-1:0] beat_q;
+  logic [BEAT_W-1:0] beat_after_q;
   logic [BEAT_W-1:0] beat_next;
   logic [BEAT_W-1:0] swap_beat_q;
-  logic [BEAT_W-1:0] swap_beat_next;
   logic armed_q;
   logic armed_next;
   logic due_q;
   logic due_next;
-  logic bank_q;
-  logic bank_next;
-  logic write_bank;
   logic swap_taken;
-  logic [N/2-1:0][1:0][FILTERS-1:0] read_bank_q;
+  logic exchange;
 
-  // The bank of the next beat is worked out a cycle ahead, so that the tap
-  // select of every bin pair hangs off its own flop.
-  assign write_bank = ~bank_q;
+  // The beat count is kept with its successor, so that the compare that
+  // raises the exchange starts from flops.
   assign swap_taken = in_valid & due_q;
-  assign beat_next = beat_q + BEAT_W'(in_valid);
-  assign swap_beat_next = adapt_filter_swap ? adapt_filter_swap_beat : swap_beat_q;
+  assign beat_next  = in_valid ? beat_after_q : beat_q;
   assign armed_next = adapt_filter_swap | (armed_q & ~swap_taken);
-  assign due_next = armed_next && beat_next == swap_beat_next;
-  assign bank_next = bank_q ^ swap_taken;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_q      <= '0;
-      swap_beat_q <= '0;
-      armed_q     <= 1'b0;
-      due_q       <= 1'b0;
-      bank_q      <= 1'b0;
+  always_comb begin
+    if (adapt_filter_swap) begin
+      due_next = adapt_filter_swap_beat == beat_next;
     end else begin
-      beat_q      <= beat_next;
-      swap_beat_q <= swap_beat_next;
-      armed_q     <= armed_next;
-      due_q       <= due_next;
-      bank_q      <= bank_next;
+      due_next = armed_q && !swap_taken && swap_beat_q == beat_next;
     end
   end
 
-  // One select copy per tap of a bin pair. We mark the copies keep, because
-  // synthesis would otherwise merge flops with equal inputs and bring the
-  // fan-out back.
-  for (genvar pair = 0; pair < N / 2; pair++) begin : g_select
-    (* keep *)
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        read_bank_q[pair] <= '0;
-      end else begin
-        read_bank_q[pair] <= {(2 * FILTERS) {bank_next ^ due_next}};
+  // A new due swap exchanges the banks, also when the last one is taken in the same cycle
+  assign exchange = due_next && (!due_q || swap_taken);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q       <= '0;
+      beat_after_q <= BEAT_W'(1);
+      swap_beat_q  <= '0;
+      armed_q      <= 1'b0;
+      due_q        <= 1'b0;
+    end else begin
+      if (in_valid) begin
+        beat_q       <= beat_after_q;
+        beat_after_q <= beat_after_q + BEAT_W'(1);
       end
+      if (adapt_filter_swap) begin
+        swap_beat_q <= adapt_filter_swap_beat;
+      end
+      armed_q <= armed_next;
+      due_q   <= due_next;
     end
   end
 
@@ -121,10 +116,9 @@ module lth_eq_filter
         .in_valid     (in_valid),
         .product_valid(valid_q[0]),
         .sum_valid    (valid_q[1]),
-        .in_bank      (read_bank_q[pair]),
+        .exchange     (exchange),
         .in_bins      (pair_bins),
         .write_enable (adapt_filter_write),
-        .write_bank   (write_bank),
         .write_bin    (adapt_filter_write_bin),
         .write_taps   (adapt_filter_write_taps),
         .out_bins     (pair_out)

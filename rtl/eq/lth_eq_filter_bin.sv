@@ -1,7 +1,9 @@
 // Filter and fold of one bin pair. Bins K and K + N/2 arrive at positions 2i
 // and 2i + 1 of the forward output. Their eight tap products are registered,
 // summed into each output polarization and rounded, then saturated. The bin
-// pair keeps its own taps of both banks, written one natural bin at a time.
+// pair keeps its taps in an active and an idle register. Writes go to the
+// idle one, and a swap exchanges the two before the first beat that needs it,
+// so the products never wait for a bank select.
 module lth_eq_filter_bin
   import lth_eq_pkg::*;
 #(
@@ -10,18 +12,17 @@ module lth_eq_filter_bin
     localparam int N = points(LANES),
     localparam int BIN_W = $clog2(N)
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    in_valid,
-    input  logic                                    product_valid,
-    input  logic                                    sum_valid,
-    input  logic         [        1:0][FILTERS-1:0] in_bank,
-    input  lth_eq_cplx_t [   POLS-1:0][        1:0] in_bins,
-    input  logic                                    write_enable,
-    input  logic                                    write_bank,
-    input  logic         [  BIN_W-1:0]              write_bin,
-    input  lth_eq_ftap_t [FILTERS-1:0]              write_taps,
-    output lth_eq_cplx_t [   POLS-1:0]              out_bins
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            in_valid,
+    input  logic                            product_valid,
+    input  logic                            sum_valid,
+    input  logic                            exchange,
+    input  lth_eq_cplx_t [   POLS-1:0][1:0] in_bins,
+    input  logic                            write_enable,
+    input  logic         [  BIN_W-1:0]      write_bin,
+    input  lth_eq_ftap_t [FILTERS-1:0]      write_taps,
+    output lth_eq_cplx_t [   POLS-1:0]      out_bins
 );
 
   localparam int SHIFT = HF_FRAC + filter_shift(LANES);
@@ -68,19 +69,31 @@ module lth_eq_filter_bin
 
   localparam pair_taps_t IDENTITY = identity_taps();
 
-  // Banks
-  pair_taps_t [1:0] bank_q;
+  // Banks. A write in the cycle of an exchange goes with the idle taps into
+  // the active register.
+  pair_taps_t active_q;
+  pair_taps_t idle_q;
+  pair_taps_t idle_written;
   logic write_hit;
-  logic write_half;
 
-  assign write_hit  = write_enable && write_bin[BIN_W-2:0] == (BIN_W - 1)'(LOW_BIN);
-  assign write_half = write_bin[BIN_W-1];
+  assign write_hit = write_enable && write_bin[BIN_W-2:0] == (BIN_W - 1)'(LOW_BIN);
+
+  always_comb begin
+    idle_written = idle_q;
+    if (write_hit) begin
+      idle_written[write_bin[BIN_W-1]] = write_taps;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_q <= {IDENTITY, IDENTITY};
+      active_q <= IDENTITY;
+      idle_q   <= IDENTITY;
+    end else if (exchange) begin
+      active_q <= idle_written;
+      idle_q   <= active_q;
     end else if (write_hit) begin
-      bank_q[write_bank][write_half] <= write_taps;
+      idle_q <= idle_written;
     end
   end
 
@@ -88,17 +101,10 @@ module lth_eq_filter_bin
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  pair_taps_t taps;
-  product_t   product_re  [POLS][POLS][2];
-  product_t   product_im  [POLS][POLS][2];
-  product_t   product_re_q[POLS][POLS][2];
-  product_t   product_im_q[POLS][POLS][2];
-
-  for (genvar half = 0; half < 2; half++) begin : g_half
-    for (genvar filter = 0; filter < FILTERS; filter++) begin : g_filter
-      assign taps[half][filter] = bank_q[in_bank[half][filter]][half][filter];
-    end
-  end
+  product_t product_re  [POLS][POLS][2];
+  product_t product_im  [POLS][POLS][2];
+  product_t product_re_q[POLS][POLS][2];
+  product_t product_im_q[POLS][POLS][2];
 
   always_comb begin
     for (int p = 0; p < POLS; p++) begin
@@ -107,7 +113,7 @@ module lth_eq_filter_bin
           lth_eq_ftap_t tap;
           lth_eq_cplx_t bin;
 
-          tap = taps[half][p*POLS+q];
+          tap = active_q[half][p*POLS+q];
           bin = in_bins[q][half];
           product_re[p][q][half] = PRODUCT_W'(tap.re) * PRODUCT_W'(bin.re) -
               PRODUCT_W'(tap.im) * PRODUCT_W'(bin.im);

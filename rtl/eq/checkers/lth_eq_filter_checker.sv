@@ -2,26 +2,22 @@
 module lth_eq_filter_checker
   import lth_eq_pkg::*;
 #(
-    parameter int N = 512,
     parameter int BIN_W = 9
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         in_valid,
-    input logic                         in_mark,
-    input logic                         adapt_filter_write,
-    input logic         [    BIN_W-1:0] adapt_filter_write_bin,
-    input lth_eq_ftap_t [  FILTERS-1:0] adapt_filter_write_taps,
-    input logic                         adapt_filter_swap,
-    input logic         [   BEAT_W-1:0] adapt_filter_swap_beat,
-    input logic                         out_valid,
-    input logic                         out_mark,
-    input logic         [   BEAT_W-1:0] beat_count,
-    input logic                         swap_armed,
-    input logic                         swap_taken,
-    input logic                         read_bank,
-    input logic         [N*FILTERS-1:0] read_bank_copies,
-    input logic                         write_bank
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       in_valid,
+    input logic                       in_mark,
+    input logic                       adapt_filter_write,
+    input logic         [  BIN_W-1:0] adapt_filter_write_bin,
+    input lth_eq_ftap_t [FILTERS-1:0] adapt_filter_write_taps,
+    input logic                       adapt_filter_swap,
+    input logic         [ BEAT_W-1:0] adapt_filter_swap_beat,
+    input logic                       out_valid,
+    input logic                       out_mark,
+    input logic         [ BEAT_W-1:0] beat_count,
+    input logic                       swap_armed,
+    input logic                       swap_taken
 );
 
   // Valid and mark of the beats that entered since reset
@@ -54,9 +50,6 @@ module lth_eq_filter_checker
   a_mark_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) out_mark |-> out_valid);
 
-  a_write_idle_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) adapt_filter_write |-> write_bank != read_bank);
-
   a_no_write_while_armed :
   assert property (@(posedge clk) disable iff (!rst_n) adapt_filter_write |-> !swap_armed);
 
@@ -65,9 +58,6 @@ module lth_eq_filter_checker
 
   a_one_swap_armed :
   assert property (@(posedge clk) disable iff (!rst_n) adapt_filter_swap |-> !swap_armed || swap_taken);
-
-  a_select_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) read_bank_copies == {(N * FILTERS) {read_bank}});
 
   a_write_known :
   assert property (@(posedge clk) disable iff (!rst_n) adapt_filter_write |-> !$isunknown(
@@ -88,7 +78,6 @@ module lth_eq_filter_checker
 endmodule
 
 bind lth_eq_filter lth_eq_filter_checker #(
-    .N    (N),
     .BIN_W(BIN_W)
 ) u_filter_checker (
     .clk                    (clk),
@@ -104,8 +93,5 @@ bind lth_eq_filter lth_eq_filter_checker #(
     .out_mark               (out_mark),
     .beat_count             (beat_q),
     .swap_armed             (armed_q),
-    .swap_taken             (swap_taken),
-    .read_bank              (bank_q ^ due_q),
-    .read_bank_copies       (read_bank_q),
-    .write_bank             (write_bank)
+    .swap_taken             (swap_taken)
 );

@@ -412,7 +412,7 @@ module tb_fft
       cycle++;
       check_outputs();
 
-      if ($urandom_range(0, 999) == 0) begin
+      if (cycle == CYCLES / 2 || $urandom_range(0, 999) == 0) begin
         pulse_reset();
       end
 
@@ -448,7 +448,7 @@ module tb_fft
       end
     end
     if (checked < MIN_CHECKED || compared < MIN_CHECKED / 4 || saturated_beats == 0 ||
-        (CYCLES >= 2000 && resets == 0)) begin
+        resets == 0) begin
       $display("FAIL: %s only %0d beats checked, %0d against the DFT, %0d saturated, %0d resets",
                name, checked, compared, saturated_beats, resets);
       errors++;

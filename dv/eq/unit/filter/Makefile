@@ -13,7 +13,7 @@ SETS := 4:8000 8:6000
 
 SOURCES := $(ROOT)/rtl/eq/lint/waivers.vlt \
 	$(addprefix $(ROOT)/rtl/eq/,lth_eq_pkg.sv lth_eq_twiddle_pkg.sv lth_eq_filter_bin.sv \
-	lth_eq_filter.sv checkers/lth_eq_filter_checker.sv) \
+	lth_eq_filter.sv checkers/lth_eq_filter_bin_checker.sv checkers/lth_eq_filter_checker.sv) \
 	$(ROOT)/dv/eq/unit/filter/tb_filter.sv
 
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \

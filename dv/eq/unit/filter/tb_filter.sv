@@ -132,6 +132,7 @@ module tb_filter
   int swaps_taken;
   int saturated_beats;
   int swap_beat_cycles;
+  int same_cycle_arms;
   string name;
 
   task automatic check_outputs();
@@ -334,6 +335,7 @@ module tb_filter
     swaps_taken = 0;
     saturated_beats = 0;
     swap_beat_cycles = 0;
+    same_cycle_arms = 0;
     cycle = 0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_busy[slot] = 1'b0;
@@ -357,7 +359,7 @@ module tb_filter
       cycle++;
       check_outputs();
 
-      if ($urandom_range(0, 1999) == 0) begin
+      if (cycle == CYCLES / 2 || $urandom_range(0, 1999) == 0) begin
         pulse_reset();
         phase = WAITING;
         wait_left = $urandom_range(0, 20);
@@ -385,6 +387,13 @@ module tb_filter
           end else if ($urandom_range(0, 3) != 0) begin
             drive_write(BIN_W'($urandom), write_style);
             writes_left--;
+
+            // Sometimes the last write and the arm share a cycle
+            if (writes_left == 0 && $urandom_range(0, 2) == 0) begin
+              drive_arm(accepted + longint'($urandom_range(0, 3)));
+              phase = ARMED;
+              same_cycle_arms++;
+            end
           end
         end
         WAITING: begin
@@ -429,17 +438,19 @@ module tb_filter
       end
     end
     if (checked < 1000 || swaps_taken < 20 || writes < 200 || saturated_beats == 0 ||
-        swap_beat_cycles < 10 || resets == 0) begin
+        swap_beat_cycles < 10 || same_cycle_arms < 5 || resets == 0) begin
       $display("FAIL: %s only %0d beats, %0d swaps, %0d writes, %0d saturated, %0d resets", name,
                checked, swaps_taken, writes, saturated_beats, resets);
+      $display("FAIL: %s %0d beats that took a swap, %0d arms beside a write", name,
+               swap_beat_cycles, same_cycle_arms);
       errors++;
     end
     if (errors != 0) begin
       $fatal(1, "FAIL: %s %0d errors, %0d beats checked", name, errors, checked);
     end
     $display(
-        "PASS: %s %0d beats checked, %0d writes, %0d of %0d swaps taken, %0d saturated, %0d resets",
-        name, checked, writes, swaps_taken, swaps_armed, saturated_beats, resets);
+        "PASS: %s %0d beats checked, %0d writes, %0d of %0d swaps taken (%0d armed beside a write), %0d saturated, %0d resets",
+        name, checked, writes, swaps_taken, swaps_armed, same_cycle_arms, saturated_beats, resets);
     $finish;
   end
 
