@@ -1,0 +1,89 @@
+// Assertions of the tracker loop: step queue occupancy, push timing, J known
+module lth_eq_tracker_loop_checker
+  import lth_eq_pkg::*;
+  import lth_eq_tracker_pkg::*;
+#(
+    parameter int LANES = 128
+) (
+    input logic      clk,
+    input logic      rst_n,
+    input logic      beat_valid_s0,
+    input logic      queue_push,
+    input logic      queue_pop,
+    input lth_eq_j_t j_reg,
+    input lth_eq_j_t loop_regs_j,
+    input lth_eq_j_t loop_lane_j_s0
+);
+
+  localparam longint DEPTH = 64'(D_J);
+  localparam longint PRELOAD = 64'(D_J - 1);
+  localparam int HISTORY = s_push(LANES);
+
+  logic in_reset;
+  longint unsigned pushed;
+  longint unsigned popped;
+  logic [HISTORY-1:0] valid_history;
+
+  assign in_reset = !rst_n;
+
+  // Beats by cycle, cleared by reset as the DUT ignores in_valid there
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_history <= '0;
+    end else begin
+      valid_history <= HISTORY'({valid_history, beat_valid_s0});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed <= 0;
+      popped <= 0;
+    end else begin
+      if (queue_push) begin
+        pushed <= pushed + 1;
+      end
+      if (queue_pop) begin
+        popped <= popped + 1;
+      end
+    end
+  end
+
+  /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
+
+  // A pop reads only steps written in earlier cycles
+  a_queue_not_empty :
+  assert property (@(posedge clk) disable iff (in_reset)
+      queue_pop |-> PRELOAD + longint'(pushed) - longint'(popped) >= 1);
+
+  a_queue_not_full :
+  assert property (@(posedge clk) disable iff (in_reset)
+      queue_push |-> PRELOAD + longint'(pushed) - longint'(popped) < DEPTH);
+
+  a_pop_per_beat :
+  assert property (@(posedge clk) disable iff (in_reset) queue_pop == beat_valid_s0);
+
+  a_push_timing :
+  assert property (@(posedge clk) disable iff (in_reset) queue_push == valid_history[HISTORY-1]);
+
+  a_j_known :
+  assert property (@(posedge clk) disable iff (in_reset) !$isunknown(
+      {j_reg, loop_regs_j, loop_lane_j_s0}
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind lth_eq_tracker_loop lth_eq_tracker_loop_checker #(
+    .LANES(LANES)
+) u_tracker_loop_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .beat_valid_s0 (beat_valid[0]),
+    .queue_push    (queue_push),
+    .queue_pop     (queue_pop),
+    .j_reg         (j_reg),
+    .loop_regs_j   (loop_regs_j),
+    .loop_lane_j_s0(loop_lane_j_s0)
+);
