@@ -5,3 +5,5 @@ rtl/eq/checkers/lth_eq_filter_checker.sv
 rtl/eq/checkers/lth_eq_ingress_checker.sv
 rtl/eq/checkers/lth_eq_adapt_checker.sv
 rtl/eq/checkers/lth_eq_regs_checker.sv
+rtl/eq/checkers/lth_eq_pol_tracker_checker.sv
+rtl/eq/checkers/lth_eq_tracker_loop_checker.sv
