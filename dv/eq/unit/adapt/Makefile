@@ -15,7 +15,7 @@ SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv eq/lth_eq_twiddle_pkg.sv eq
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
 	--x-initial unique --x-assign unique --top-module tb_adapt -j $(JOBS) $(ROOT)/rtl/eq/lint/waivers.vlt
 
-.PHONY: test clean
+.PHONY: test lint clean
 
 test:
 	@mkdir -p $(BUILD_DIR); \
@@ -44,6 +44,28 @@ test:
 	  done; \
 	done; \
 	echo "adapt: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# The unit at every lint width and the bench at its test widths, in Verilator and slang
+LINT_LANES := 4 8 16 128
+UNIT_SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv eq/lth_eq_twiddle_pkg.sv eq/lth_eq_adapt_pkg.sv eq/lth_eq_adapt_acc.sv eq/lth_eq_adapt_dft.sv eq/lth_eq_adapt.sv eq/checkers/lth_eq_adapt_checker.sv)
+
+lint:
+	@failed=0; \
+	for lanes in $(LINT_LANES); do \
+	  verilator --lint-only -Wall $(ROOT)/rtl/eq/lint/waivers.vlt --top-module lth_eq_adapt -GLANES=$$lanes \
+	    $(UNIT_SOURCES) || failed=$$((failed + 1)); \
+	  slang --quiet -Wextra --top lth_eq_adapt -GLANES=$$lanes $(UNIT_SOURCES) 2>&1 | tee /dev/stderr | \
+	    grep -q "warning:\|error:" && failed=$$((failed + 1)); \
+	done; \
+	for set in $(SETS); do \
+	  lanes=$${set%%:*}; \
+	  verilator --lint-only -Wall --timing $(ROOT)/rtl/eq/lint/waivers.vlt --top-module tb_adapt \
+	    -GLANES=$$lanes $(SOURCES) || failed=$$((failed + 1)); \
+	  slang --quiet -Wextra --top tb_adapt -GLANES=$$lanes $(SOURCES) 2>&1 | tee /dev/stderr | \
+	    grep -q "warning:\|error:" && failed=$$((failed + 1)); \
+	done; \
+	echo "adapt lint: $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 clean:
