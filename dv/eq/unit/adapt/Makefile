@@ -12,6 +12,10 @@ SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv eq/lth_eq_twiddle_pkg.sv eq
 	eq/lth_eq_adapt_acc.sv eq/lth_eq_adapt_dft.sv eq/lth_eq_adapt.sv eq/checkers/lth_eq_adapt_checker.sv) \
 	$(CURDIR)/tb_adapt.sv
 
+# Accumulator clamp, out of reach of any legal period of the engine
+ACC_SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv eq/lth_eq_adapt_pkg.sv eq/lth_eq_adapt_acc.sv) \
+	$(CURDIR)/tb_adapt_acc.sv
+
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
 	--x-initial unique --x-assign unique --top-module tb_adapt -j $(JOBS) $(ROOT)/rtl/eq/lint/waivers.vlt
 
@@ -43,6 +47,16 @@ test:
 	    fi; \
 	  done; \
 	done; \
+	name=adapt_acc_L4; dir=$(BUILD_DIR)/acc; \
+	if nice -n 10 verilator $(subst tb_adapt,tb_adapt_acc,$(VERILATOR_FLAGS)) --Mdir $$dir -o sim -GLANES=4 \
+	    $(ACC_SOURCES) >$$dir.build.log 2>&1 \
+	    && $$dir/sim +name=$$name +verilator+rand+reset+2 >$$dir/$$name.log 2>&1 \
+	    && grep -qx "PASS: $$name" $$dir/$$name.log; then \
+	  grep -E "^$$name:" $$dir/$$name.log; echo "PASS: $$name"; passed=$$((passed + 1)); \
+	else \
+	  tail -n 20 $$dir.build.log; grep -E "ERROR|Assertion|%Error" $$dir/$$name.log | head -n 8; \
+	  echo "FAIL: $$name"; failed=$$((failed + 1)); \
+	fi; \
 	echo "adapt: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
@@ -65,6 +79,10 @@ lint:
 	  slang --quiet -Wextra --top tb_adapt -GLANES=$$lanes $(SOURCES) 2>&1 | tee /dev/stderr | \
 	    grep -q "warning:\|error:" && failed=$$((failed + 1)); \
 	done; \
+	verilator --lint-only -Wall --timing $(ROOT)/rtl/eq/lint/waivers.vlt --top-module tb_adapt_acc \
+	  -GLANES=4 $(ACC_SOURCES) || failed=$$((failed + 1)); \
+	slang --quiet -Wextra --top tb_adapt_acc -GLANES=4 $(ACC_SOURCES) 2>&1 | tee /dev/stderr | \
+	  grep -q "warning:\|error:" && failed=$$((failed + 1)); \
 	echo "adapt lint: $$failed failed"; \
 	[ $$failed -eq 0 ]
 
