@@ -12,10 +12,14 @@ SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv eq/lth_eq_twiddle_pkg.sv eq
 	eq/lth_eq_adapt_acc.sv eq/lth_eq_adapt_dft.sv eq/lth_eq_adapt.sv eq/checkers/lth_eq_adapt_checker.sv) \
 	$(CURDIR)/tb_adapt.sv
 
+# Accumulator clamp, out of reach of any legal period of the engine
+ACC_SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv eq/lth_eq_adapt_pkg.sv eq/lth_eq_adapt_acc.sv) \
+	$(CURDIR)/tb_adapt_acc.sv
+
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
 	--x-initial unique --x-assign unique --top-module tb_adapt -j $(JOBS) $(ROOT)/rtl/eq/lint/waivers.vlt
 
-.PHONY: test clean
+.PHONY: test lint clean
 
 test:
 	@mkdir -p $(BUILD_DIR); \
@@ -43,7 +47,43 @@ test:
 	    fi; \
 	  done; \
 	done; \
+	name=adapt_acc_L4; dir=$(BUILD_DIR)/acc; \
+	if nice -n 10 verilator $(subst tb_adapt,tb_adapt_acc,$(VERILATOR_FLAGS)) --Mdir $$dir -o sim -GLANES=4 \
+	    $(ACC_SOURCES) >$$dir.build.log 2>&1 \
+	    && $$dir/sim +name=$$name +verilator+rand+reset+2 >$$dir/$$name.log 2>&1 \
+	    && grep -qx "PASS: $$name" $$dir/$$name.log; then \
+	  grep -E "^$$name:" $$dir/$$name.log; echo "PASS: $$name"; passed=$$((passed + 1)); \
+	else \
+	  tail -n 20 $$dir.build.log; grep -E "ERROR|Assertion|%Error" $$dir/$$name.log | head -n 8; \
+	  echo "FAIL: $$name"; failed=$$((failed + 1)); \
+	fi; \
 	echo "adapt: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# The unit at every lint width and the bench at its test widths, in Verilator and slang
+LINT_LANES := 4 8 16 128
+UNIT_SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv eq/lth_eq_twiddle_pkg.sv eq/lth_eq_adapt_pkg.sv eq/lth_eq_adapt_acc.sv eq/lth_eq_adapt_dft.sv eq/lth_eq_adapt.sv eq/checkers/lth_eq_adapt_checker.sv)
+
+lint:
+	@failed=0; \
+	for lanes in $(LINT_LANES); do \
+	  verilator --lint-only -Wall $(ROOT)/rtl/eq/lint/waivers.vlt --top-module lth_eq_adapt -GLANES=$$lanes \
+	    $(UNIT_SOURCES) || failed=$$((failed + 1)); \
+	  slang --quiet -Wextra --top lth_eq_adapt -GLANES=$$lanes $(UNIT_SOURCES) 2>&1 | tee /dev/stderr | \
+	    grep -q "warning:\|error:" && failed=$$((failed + 1)); \
+	done; \
+	for set in $(SETS); do \
+	  lanes=$${set%%:*}; \
+	  verilator --lint-only -Wall --timing $(ROOT)/rtl/eq/lint/waivers.vlt --top-module tb_adapt \
+	    -GLANES=$$lanes $(SOURCES) || failed=$$((failed + 1)); \
+	  slang --quiet -Wextra --top tb_adapt -GLANES=$$lanes $(SOURCES) 2>&1 | tee /dev/stderr | \
+	    grep -q "warning:\|error:" && failed=$$((failed + 1)); \
+	done; \
+	verilator --lint-only -Wall --timing $(ROOT)/rtl/eq/lint/waivers.vlt --top-module tb_adapt_acc \
+	  -GLANES=4 $(ACC_SOURCES) || failed=$$((failed + 1)); \
+	slang --quiet -Wextra --top tb_adapt_acc -GLANES=4 $(ACC_SOURCES) 2>&1 | tee /dev/stderr | \
+	  grep -q "warning:\|error:" && failed=$$((failed + 1)); \
+	echo "adapt lint: $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 clean:
