@@ -9,8 +9,7 @@ module lth_eq_fft
     parameter int POINTS = 512,
     parameter bit INVERSE = 1'b0,
     parameter logic [31:0] SCALED = '0,
-    localparam int STAGES = $clog2(POINTS),
-    localparam int LINK_W = INVERSE ? FFT_W : FFT_W + 2
+    localparam int STAGES = $clog2(POINTS)
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -30,29 +29,14 @@ module lth_eq_fft
     $error("lth_eq_fft: SCALED marks a column past the last one");
   end
 
-  // Column boundaries. Forward columns pass values two bits wider than the
-  // output, and the last column, having only the twiddles 1 and -j, clamps its
-  // own outputs.
-  logic [STAGES:0] column_valid;
-  logic [STAGES:0] column_mark;
-  logic [STAGES:0][POINTS-1:0][2*LINK_W-1:0] column_data;
+  // Column boundaries
+  logic         [STAGES:0]             column_valid;
+  logic         [STAGES:0]             column_mark;
+  lth_eq_cplx_t [STAGES:0][POINTS-1:0] column_data;
 
   assign column_valid[0] = in_valid;
   assign column_mark[0]  = in_mark;
-
-  for (genvar point = 0; point < POINTS; point++) begin : g_point
-    assign column_data[0][point] = {LINK_W'(in_data[point].re), LINK_W'(in_data[point].im)};
-    assign out_data[point].re = column_data[STAGES][point][LINK_W+FFT_W-1:LINK_W];
-    assign out_data[point].im = column_data[STAGES][point][FFT_W-1:0];
-    if (LINK_W > FFT_W) begin : g_guard
-      logic [2*(LINK_W-FFT_W)-1:0] unused_guard_bits;
-
-      assign unused_guard_bits = {
-        column_data[STAGES][point][2*LINK_W-1:LINK_W+FFT_W],
-        column_data[STAGES][point][LINK_W-1:FFT_W]
-      };
-    end
-  end
+  assign column_data[0]  = in_data;
 
   for (genvar column = 0; column < STAGES; column++) begin : g_column
     lth_eq_fft_column #(
@@ -74,5 +58,6 @@ module lth_eq_fft
 
   assign out_valid = column_valid[STAGES];
   assign out_mark  = column_mark[STAGES];
+  assign out_data  = column_data[STAGES];
 
 endmodule

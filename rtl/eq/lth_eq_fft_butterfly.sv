@@ -9,16 +9,15 @@ module lth_eq_fft_butterfly
     parameter bit INVERSE = 1'b0,
     parameter bit FAST = 1'b0,
     parameter bit HALVE = 1'b0,
-    parameter lth_eq_tw_t TWIDDLE = '{re: 18'sd65536, im: 18'sd0},
-    localparam int LINK_W = INVERSE ? FFT_W : FFT_W + 2
+    parameter lth_eq_tw_t TWIDDLE = '{re: 18'sd65536, im: 18'sd0}
 ) (
-    input  logic                clk,
-    input  logic                in_valid,
-    input  logic                mid_valid,
-    input  logic [2*LINK_W-1:0] in_a,
-    input  logic [2*LINK_W-1:0] in_b,
-    output logic [2*LINK_W-1:0] out_a,
-    output logic [2*LINK_W-1:0] out_b
+    input  logic         clk,
+    input  logic         in_valid,
+    input  logic         mid_valid,
+    input  lth_eq_cplx_t in_a,
+    input  lth_eq_cplx_t in_b,
+    output lth_eq_cplx_t out_a,
+    output lth_eq_cplx_t out_b
 );
 
   localparam int WIDE_W = 42;
@@ -73,19 +72,27 @@ module lth_eq_fft_butterfly
     return result;
   endfunction
 
-  function automatic wide_cplx_t add(wide_cplx_t a, wide_cplx_t b);
+  function automatic wide_cplx_t add(wide_cplx_t left, wide_cplx_t right);
     wide_cplx_t result;
 
-    result.re = a.re + b.re;
-    result.im = a.im + b.im;
+    result.re = left.re + right.re;
+    result.im = left.im + right.im;
     return result;
   endfunction
 
-  function automatic wide_cplx_t subtract(wide_cplx_t a, wide_cplx_t b);
+  function automatic wide_cplx_t subtract(wide_cplx_t left, wide_cplx_t right);
     wide_cplx_t result;
 
-    result.re = a.re - b.re;
-    result.im = a.im - b.im;
+    result.re = left.re - right.re;
+    result.im = left.im - right.im;
+    return result;
+  endfunction
+
+  function automatic wide_cplx_t unity_product(wide_cplx_t value);
+    wide_cplx_t result;
+
+    result.re = value.re <<< TW_FRAC;
+    result.im = value.im <<< TW_FRAC;
     return result;
   endfunction
 
@@ -103,48 +110,26 @@ module lth_eq_fft_butterfly
     return result;
   endfunction
 
-  // Values between forward columns
-  typedef struct packed {
-    logic signed [LINK_W-1:0] re;
-    logic signed [LINK_W-1:0] im;
-  } link_t;
-
-  function automatic lth_eq_cplx_t clamp(link_t value);
-    lth_eq_cplx_t result;
-
-    result.re = saturate(WIDE_W'(value.re));
-    result.im = saturate(WIDE_W'(value.im));
-    return result;
-  endfunction
-
-  function automatic link_t extend(lth_eq_cplx_t value);
-    link_t result;
-
-    result.re = LINK_W'(value.re);
-    result.im = LINK_W'(value.im);
-    return result;
-  endfunction
-
-  // A forward general butterfly hands on its twiddle product rounded but not
-  // yet clamped, because the clamp does not fit in the multiply cycle. Every
-  // forward butterfly clamps its inputs instead, ahead of its add.
-  lth_eq_cplx_t operand_a;
-  lth_eq_cplx_t operand_b;
-
-  if (INVERSE) begin : g_plain_inputs
-    assign operand_a = in_a;
-    assign operand_b = in_b;
-  end else begin : g_clamped_inputs
-    assign operand_a = clamp(in_a);
-    assign operand_b = clamp(in_b);
-  end
-
-  function automatic wide_cplx_t unity_product(wide_cplx_t value);
+  // The general multiplies read their operand as offset binary, its sign bit
+  // inverted, and take the offset back in a constant. No row of a constant
+  // product then repeats the sign bit, which would load that one flop with
+  // hundreds of gates.
+  function automatic wide_cplx_t offset_binary(wide_cplx_t value, int width);
     wide_cplx_t result;
 
-    result.re = value.re <<< TW_FRAC;
-    result.im = value.im <<< TW_FRAC;
+    result.re = value.re ^ (wide_t'(1) <<< (width - 1));
+    result.im = value.im ^ (wide_t'(1) <<< (width - 1));
+    result.re = result.re & ((wide_t'(1) <<< width) - 1);
+    result.im = result.im & ((wide_t'(1) <<< width) - 1);
     return result;
+  endfunction
+
+  function automatic wide_cplx_t offset_product(wide_cplx_t value, int width);
+    wide_cplx_t offset;
+
+    offset.re = wide_t'(1) <<< (width - 1);
+    offset.im = offset.re;
+    return subtract(twiddle_product(offset_binary(value, width)), twiddle_product(offset));
   endfunction
 
   if (FAST) begin : g_fast
@@ -162,18 +147,18 @@ module lth_eq_fft_butterfly
     // The constant product reduces to wiring and a negation
     always_comb begin
       if (INVERSE) begin
-        top = add(unity_product(widen(operand_a)), twiddle_product(widen(operand_b)));
-        bottom = subtract(unity_product(widen(operand_a)), twiddle_product(widen(operand_b)));
+        top = add(unity_product(widen(in_a)), twiddle_product(widen(in_b)));
+        bottom = subtract(unity_product(widen(in_a)), twiddle_product(widen(in_b)));
       end else begin
-        top = unity_product(add(widen(operand_a), widen(operand_b)));
-        bottom = twiddle_product(subtract(widen(operand_a), widen(operand_b)));
+        top = add(widen(in_a), widen(in_b));
+        bottom = twiddle_product(subtract(widen(in_a), widen(in_b)));
       end
     end
 
     always_ff @(posedge clk) begin
       if (in_valid) begin
-        out_a <= extend(round_saturate(top, TW_FRAC + SCALE));
-        out_b <= extend(round_saturate(bottom, TW_FRAC + SCALE));
+        out_a <= round_saturate(top, INVERSE ? TW_FRAC + SCALE : SCALE);
+        out_b <= round_saturate(bottom, TW_FRAC + SCALE);
       end
     end
 
@@ -187,39 +172,36 @@ module lth_eq_fft_butterfly
 
     always_ff @(posedge clk) begin
       if (in_valid) begin
-        sum_re_q  <= SUM_W'(operand_a.re) + SUM_W'(operand_b.re);
-        sum_im_q  <= SUM_W'(operand_a.im) + SUM_W'(operand_b.im);
-        diff_re_q <= SUM_W'(operand_a.re) - SUM_W'(operand_b.re);
-        diff_im_q <= SUM_W'(operand_a.im) - SUM_W'(operand_b.im);
+        sum_re_q  <= SUM_W'(in_a.re) + SUM_W'(in_b.re);
+        sum_im_q  <= SUM_W'(in_a.im) + SUM_W'(in_b.im);
+        diff_re_q <= SUM_W'(in_a.re) - SUM_W'(in_b.re);
+        diff_im_q <= SUM_W'(in_a.im) - SUM_W'(in_b.im);
       end
     end
 
-    // Twiddle product and rounding. We read the difference as offset binary,
-    // its sign bit inverted, and take the offset back in the constant term.
-    // No row of the constant products then repeats the sign bit, which would
-    // load that one flop with hundreds of gates.
-    localparam wide_t OFFSET = wide_t'(1) <<< (SUM_W - 1);
+    // Twiddle product, rounding and saturation, with the offset and the
+    // rounding folded into one constant
     localparam wide_t ROUND = wide_t'(1) <<< (TW_FRAC + SCALE - 1);
+    localparam wide_t OFFSET = wide_t'(1) <<< (SUM_W - 1);
     localparam wide_t BIAS_RE = ROUND - OFFSET * (TW_RE - TW_IM);
     localparam wide_t BIAS_IM = ROUND - OFFSET * (TW_RE + TW_IM);
 
     wide_cplx_t sum_wide;
-    wide_t offset_re;
-    wide_t offset_im;
+    wide_cplx_t diff_wide;
     wide_cplx_t product;
 
-    assign sum_wide.re = WIDE_W'(sum_re_q);
-    assign sum_wide.im = WIDE_W'(sum_im_q);
-    assign offset_re   = WIDE_W'({~diff_re_q[SUM_W-1], diff_re_q[SUM_W-2:0]});
-    assign offset_im   = WIDE_W'({~diff_im_q[SUM_W-1], diff_im_q[SUM_W-2:0]});
-    assign product.re  = offset_re * TW_RE - offset_im * TW_IM + BIAS_RE;
-    assign product.im  = offset_im * TW_RE + offset_re * TW_IM + BIAS_IM;
+    assign sum_wide.re  = WIDE_W'(sum_re_q);
+    assign sum_wide.im  = WIDE_W'(sum_im_q);
+    assign diff_wide.re = WIDE_W'(diff_re_q);
+    assign diff_wide.im = WIDE_W'(diff_im_q);
+    assign product      = twiddle_product(offset_binary(diff_wide, SUM_W));
 
     always_ff @(posedge clk) begin
       if (mid_valid) begin
-        out_a <= extend(round_saturate(sum_wide, SCALE));
+        out_a <= round_saturate(sum_wide, SCALE);
         out_b <= {
-          LINK_W'(product.re >>> (TW_FRAC + SCALE)), LINK_W'(product.im >>> (TW_FRAC + SCALE))
+          saturate((product.re + BIAS_RE) >>> (TW_FRAC + SCALE)),
+          saturate((product.im + BIAS_IM) >>> (TW_FRAC + SCALE))
         };
       end
     end
@@ -235,12 +217,12 @@ module lth_eq_fft_butterfly
     logic sticky_re_q;
     logic sticky_im_q;
 
-    assign product = twiddle_product(widen(operand_b));
+    assign product = offset_product(widen(in_b), FFT_W);
 
     always_ff @(posedge clk) begin
       if (in_valid) begin
-        a_re_q      <= operand_a.re;
-        a_im_q      <= operand_a.im;
+        a_re_q      <= in_a.re;
+        a_im_q      <= in_a.im;
         high_re_q   <= product.re[PRODUCT_W-1:TW_FRAC-1];
         high_im_q   <= product.im[PRODUCT_W-1:TW_FRAC-1];
         sticky_re_q <= |product.re[TW_FRAC-2:0];

@@ -10,17 +10,16 @@ module lth_eq_fft_column
     parameter bit HALVE = 1'b0,
     localparam int STAGES = $clog2(POINTS),
     localparam bit FAST = INVERSE ? (COLUMN <= 1) : (COLUMN >= STAGES - 2),
-    localparam int LATENCY = FAST ? 1 : 2,
-    localparam int LINK_W = INVERSE ? FFT_W : FFT_W + 2
+    localparam int LATENCY = FAST ? 1 : 2
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            in_valid,
-    input  logic                            in_mark,
-    input  logic [POINTS-1:0][2*LINK_W-1:0] in_data,
-    output logic                            out_valid,
-    output logic                            out_mark,
-    output logic [POINTS-1:0][2*LINK_W-1:0] out_data
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      in_valid,
+    input  logic                      in_mark,
+    input  lth_eq_cplx_t [POINTS-1:0] in_data,
+    output logic                      out_valid,
+    output logic                      out_mark,
+    output lth_eq_cplx_t [POINTS-1:0] out_data
 );
 
   // Decimation in frequency narrows the span column by column, decimation in time widens it
