@@ -34,9 +34,9 @@ module lth_eq_tracker_loop
   localparam int J_SQ_W = 2 * J_W - 1;
   localparam int PJ_W = J_SQ_W + 3;
   localparam int NE_W = 20;
-  localparam int NE_ROUND_W = PJ_W - 16;
+  localparam int NE_ROUND_W = PJ_W - J_FRAC;
   localparam int NORM_PROD_W = NE_W + J_W;
-  localparam int NORM_SHIFT_BITS = 21;
+  localparam int NORM_SHIFT_BITS = J_FRAC + NORM_SHIFT;
   localparam int NORM_W = NORM_PROD_W - NORM_SHIFT_BITS;
   localparam int NAP_W = J_W + 1;
   localparam int PHASE_SUM_W = PHASE_TERM_W + 2;
@@ -48,7 +48,7 @@ module lth_eq_tracker_loop
   localparam logic signed [J_W-1:0] J_MAX = {1'b0, {(J_W - 1) {1'b1}}};
   localparam logic signed [J_W-1:0] J_MIN = {1'b1, {(J_W - 1) {1'b0}}};
   localparam logic signed [PJ_W-1:0] PJ_ONE = PJ_W'(1) <<< (2 * J_FRAC);
-  localparam logic signed [PJ_W-1:0] PJ_HALF = PJ_W'(1) <<< 15;
+  localparam logic signed [PJ_W-1:0] PJ_HALF = PJ_W'(1) <<< (J_FRAC - 1);
   localparam logic signed [NE_W-1:0] NE_MAX = {1'b0, {(NE_W - 1) {1'b1}}};
   localparam logic signed [NE_W-1:0] NE_MIN = {1'b1, {(NE_W - 1) {1'b0}}};
   localparam logic signed [NORM_PROD_W-1:0] NORM_HALF = NORM_PROD_W'(1) <<< (NORM_SHIFT_BITS - 1);
@@ -324,7 +324,7 @@ module lth_eq_tracker_loop
   ) + $signed(
       PJ_W'(j_square_s2[3])
   ) - PJ_ONE;
-  assign norm_rounded = NE_ROUND_W'((norm_power + PJ_HALF) >>> 16);
+  assign norm_rounded = NE_ROUND_W'((norm_power + PJ_HALF) >>> J_FRAC);
 
   always_ff @(posedge clk) begin
     if (beat_valid[2]) begin

@@ -6,7 +6,7 @@ JOBS ?= 2
 SEED ?= 1
 BEATS ?= 3000
 LONG_BEATS ?= 200000
-LONG_MU_J ?= 20
+LONG_MU_J ?= 14
 
 RTL := $(ROOT)/rtl/eq/lth_eq_pkg.sv \
 	$(ROOT)/rtl/eq/lth_eq_tracker_pkg.sv \

@@ -111,6 +111,8 @@ module lth_eq_pol_tracker_tb #(
   real rot_theta;
   real rot_phi;
   real norm_dev_max;
+  real norm_dev_settled;
+  int settle_beats;
   longint j_sat_seen;
   longint out_sat_seen;
   longint high_seen;
@@ -413,6 +415,7 @@ module lth_eq_pol_tracker_tb #(
     deviation = real'(power - J_UNIT) / real'(J_UNIT);
     if (deviation < 0.0) deviation = -deviation;
     if (deviation > norm_dev_max) norm_dev_max = deviation;
+    if (beats_out >= settle_beats && deviation > norm_dev_settled) norm_dev_settled = deviation;
   endtask
 
   task automatic reset_all();
@@ -478,6 +481,8 @@ module lth_eq_pol_tracker_tb #(
     test_errors = 0;
     test_checks = 0;
     norm_dev_max = 0.0;
+    norm_dev_settled = 0.0;
+    settle_beats = beats / 2;
     j_sat_seen = 0;
     out_sat_seen = 0;
     high_seen = 0;
@@ -591,6 +596,8 @@ module lth_eq_pol_tracker_tb #(
     test_errors = 0;
     test_checks = 0;
     norm_dev_max = 0.0;
+    norm_dev_settled = 0.0;
+    settle_beats = beats / 2;
     j_sat_seen = 0;
     out_sat_seen = 0;
     high_seen = 0;
@@ -620,9 +627,9 @@ module lth_eq_pol_tracker_tb #(
     theta = rot_theta;
     mix   = residual_crosstalk(theta);
     $display(
-        "INFO: long MU_J %0d, %0d beats, %0d checks, max | |a|^2+|b|^2 - 1 | = %0.3e, final MON_ERR %0d %0d, crosstalk %0.1f dB, %0d J clamps",
-        fixed_mu_j, beats_in, test_checks, norm_dev_max, last_mon_err[0], last_mon_err[1], mix,
-        j_sat_seen);
+        "INFO: long MU_J %0d, %0d beats, %0d checks, max | |a|^2+|b|^2 - 1 | = %0.3e (%0.3e over the second half), final MON_ERR %0d %0d, crosstalk %0.1f dB, %0d J clamps",
+        fixed_mu_j, beats_in, test_checks, norm_dev_max, norm_dev_settled, last_mon_err[0],
+        last_mon_err[1], mix, j_sat_seen);
     if (test_errors == 0) begin
       tests_passed++;
       $display("PASS: long");
