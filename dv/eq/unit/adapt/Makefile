@@ -5,7 +5,7 @@ BUILD_DIR ?= $(ROOT)/build/unit_eq_adapt
 JOBS ?= 2
 
 # LANES CYCLES
-SETS ?= 4:8000 8:8000
+SETS ?= 4:8000 8:8000 16:8000
 SEEDS ?= 1 2 3
 
 SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv eq/lth_eq_twiddle_pkg.sv eq/lth_eq_adapt_pkg.sv \

@@ -207,6 +207,7 @@ module tb_adapt;
   int resets;
   int marks;
   int ez_clamps;
+  int self_served;
 
   function automatic void identity(ref taps_t taps);
     for (int f = 0; f < FILTERS; f++) begin
@@ -401,6 +402,7 @@ module tb_adapt;
 
     // Period count
     end_of_period = count + 1 >= cfg_period;
+    if (end_of_period && marked && cfg_init) self_served++;
     if (end_of_period) begin
       count = 0;
       period_end(init_wait, cfg_adapt_h, cfg_mu_h, cfg_ntaps);
@@ -416,12 +418,14 @@ module tb_adapt;
   int mark_rate;
   int init_rate;
   int load_rate;
+  int load_walk;
   int big_error_rate;
   int big_load_rate;
   bit j_random;
 
   // Every third stretch of 1000 cycles drives the taps into their clamps, and
-  // the calm ones bring them back
+  // the calm ones bring them back, rewriting the whole load set with moderate
+  // taps
   bit wild;
   int small_mu_rate;
 
@@ -467,7 +471,7 @@ module tb_adapt;
     tracker_adapt_valid = int'($urandom_range(99)) < density;
     ingress_adapt_valid = tracker_adapt_valid;
     tracker_adapt_mark  = $urandom_range(1) == 1;
-    if (tracker_adapt_valid && int'($urandom_range(999)) < mark_rate) begin
+    if (tracker_adapt_valid && int'($urandom_range(999)) < (wild ? 2 : 1) * mark_rate) begin
       tracker_adapt_mark = 1'b1;
       in_cfg = draw_cfg();
     end else begin
@@ -499,13 +503,23 @@ module tb_adapt;
     marked_init = tracker_adapt_valid && tracker_adapt_mark && in_cfg.init;
     regs_adapt_load_write = !model_pending() && !marked_init &&
         int'($urandom_range(99)) < load_rate;
-    regs_adapt_load_filter = 2'($urandom);
-    regs_adapt_load_index = TAP_INDEX_W'($urandom_range(0, TAPS - 1));
-    regs_adapt_load_imag = 1'($urandom);
+    if (wild) begin
+      regs_adapt_load_filter = 2'($urandom);
+      regs_adapt_load_index  = TAP_INDEX_W'($urandom_range(0, TAPS - 1));
+      regs_adapt_load_imag   = 1'($urandom);
+    end else begin
+      regs_adapt_load_filter = 2'(load_walk / (2 * TAPS));
+      regs_adapt_load_index  = TAP_INDEX_W'((load_walk / 2) % TAPS);
+      regs_adapt_load_imag   = 1'(load_walk % 2);
+      if (regs_adapt_load_write) load_walk = (load_walk + 1) % (2 * FILTERS * TAPS);
+    end
     if (int'($urandom_range(99)) < big_load_rate) begin
       regs_adapt_load_value = HT_W'($urandom);
+    end else if (int'(regs_adapt_load_index) == C && !regs_adapt_load_imag &&
+                 (regs_adapt_load_filter == 0 || regs_adapt_load_filter == 3)) begin
+      regs_adapt_load_value = HT_W'((1 << HT_FRAC) + int'($urandom_range(0, 1 << 17)) - (1 << 16));
     end else begin
-      regs_adapt_load_value = HT_W'(int'($urandom_range(0, 1 << 18)) - (1 << 17));
+      regs_adapt_load_value = HT_W'(int'($urandom_range(0, 1 << 16)) - (1 << 15));
     end
     regs_adapt_tap_set = 1'($urandom);
     regs_adapt_tap_filter = 2'($urandom);
@@ -636,10 +650,11 @@ module tb_adapt;
     build_twiddles();
 
     density   = int'($urandom_range(55, 100));
-    mark_rate = int'($urandom_range(4, 12));
-    load_rate = int'($urandom_range(5, 30));
+    mark_rate = int'($urandom_range(8, 14));
+    load_rate = int'($urandom_range(20, 40));
+    load_walk = 0;
     draw_stretch();
-    reset_cycle = longint'(CYCLES) / 2 + longint'($urandom_range(0, 200));
+    reset_cycle = longint'(CYCLES) * 11 / 16 + longint'($urandom_range(0, 200));
     $display("%s: LANES %0d, density %0d%%, mark rate %0d/1000, seed %0d", name, LANES, density,
              mark_rate, seed);
 
@@ -667,6 +682,7 @@ module tb_adapt;
              time_clamps, freq_clamps, exact_bins, bins_checked, swaps_checked);
     $display("%s: %0d reads, %0d load writes, %0d marks, %0d error clamps, %0d resets", name,
              reads_checked, load_writes, marks, ez_clamps, resets);
+    $display("%s: %0d initializations served by their own marked beat", name, self_served);
     if (updates == 0 || inits == 0 || idle_ends == 0 || time_clamps == 0 || freq_clamps == 0 ||
         resets == 0 || swaps_checked == 0 || exact_bins < 50) begin
       fail("a case was not reached");
