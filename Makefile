@@ -7,6 +7,9 @@ export TMPDIR ?= /tmp
 RTL_F := rtl/cpr/lth_cpr.f
 CHECKERS_F := rtl/cpr/checkers/lth_checkers.f
 BUILDS := default no_ml no_cross no_tracker
+EQ_RTL_F := rtl/eq/lth_eq.f
+EQ_CHECKERS_F := rtl/eq/checkers/lth_eq_checkers.f
+EQ_LANES := 8 16 128
 FORMAL_PROOFS := unwrap window_sum history slip_vote commit copies
 
 params_default :=
@@ -19,7 +22,8 @@ params_no_tracker := HAS_TRACKER=0
 ELAB_LANES ?= 16
 
 .PHONY: all ci lint elab test coverage synth synth-lane formal mutants pnr gate clean \
-	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(FORMAL_PROOFS))
+	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(FORMAL_PROOFS)) \
+	$(addprefix lint-eq-,$(EQ_LANES)) $(addprefix elab-eq-,$(EQ_LANES))
 
 all: ci
 
@@ -36,7 +40,7 @@ ci:
 	if [ -n "$$failed" ]; then echo "ci: failed in$$failed"; exit 1; fi; \
 	echo "ci: every part passed"
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-eq-,$(EQ_LANES))
 
 # Size casts on parameterized widths are needed in some builds and redundant in
 # others, so slang's useless-cast warning is off.
@@ -51,11 +55,25 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@! grep -q "warning:" $(BUILD_DIR)/lint/slang-$*.log
 	@echo "lint-$*: clean"
 
-elab: $(addprefix elab-,$(BUILDS))
+# The equalizer at each LANES that its tests use
+$(addprefix lint-eq-,$(EQ_LANES)): lint-eq-%:
+	@mkdir -p $(BUILD_DIR)/lint
+	verilator --lint-only -Wall rtl/eq/lint/waivers.vlt -f $(EQ_RTL_F) -f $(EQ_CHECKERS_F) \
+		--top-module lth_eq -GLANES=$*
+	set -o pipefail; slang --quiet -Wextra $(SLANG_WAIVERS) -f $(EQ_RTL_F) -f $(EQ_CHECKERS_F) --top lth_eq \
+		-G LANES=$* 2>&1 | tee $(BUILD_DIR)/lint/slang-eq-$*.log
+	@! grep -q "warning:" $(BUILD_DIR)/lint/slang-eq-$*.log
+	@echo "lint-eq-$*: clean"
+
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-eq-,$(EQ_LANES))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	scripts/elab.sh $(BUILD_DIR)/elab/$*.log LANES=$(ELAB_LANES) $(params_$*)
+	scripts/elab.sh $(BUILD_DIR)/elab/$*.log $(RTL_F) lth_cpr LANES=$(ELAB_LANES) $(params_$*)
+
+$(addprefix elab-eq-,$(EQ_LANES)): elab-eq-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	scripts/elab.sh $(BUILD_DIR)/elab/eq-$*.log $(EQ_RTL_F) lth_eq LANES=$*
 
 test:
 	scripts/run_tests.sh $(BUILD_DIR) $(JOBS)

@@ -58,9 +58,12 @@ module lth_eq
   logic                                                ingress_adapt_valid;
   lth_eq_smp_t              [POLS-1:0][SPAN-1:0]       ingress_adapt_smp;
 
-  // Forward transforms
+  // The two polarizations' transforms run in lockstep, so polarization 0's
+  // valid and mark stand for both; the top's checker asserts that they agree.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                     [POLS-1:0]                 fft_filter_valid;
   logic                     [POLS-1:0]                 fft_filter_mark;
+  /* verilator lint_on UNUSEDSIGNAL */
   lth_eq_cplx_t             [POLS-1:0][N-1:0]          fft_filter_bins;
 
   // Filter
@@ -69,8 +72,10 @@ module lth_eq
   lth_eq_cplx_t             [POLS-1:0][N/2-1:0]        filter_ifft_bins;
 
   // Inverse transforms
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                     [POLS-1:0]                 ifft_tracker_valid;
   logic                     [POLS-1:0]                 ifft_tracker_mark;
+  /* verilator lint_on UNUSEDSIGNAL */
   lth_eq_cplx_t             [POLS-1:0][N/2-1:0]        ifft_tracker_time;
   lth_eq_cplx_t             [POLS-1:0][LANES-1:0]      ifft_tracker_z;
 

@@ -7,3 +7,4 @@ rtl/eq/checkers/lth_eq_adapt_checker.sv
 rtl/eq/checkers/lth_eq_regs_checker.sv
 rtl/eq/checkers/lth_eq_pol_tracker_checker.sv
 rtl/eq/checkers/lth_eq_tracker_loop_checker.sv
+rtl/eq/checkers/lth_eq_checker.sv
