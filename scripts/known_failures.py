@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Verdict of a test suite's log against dv/cpr/tests/known_failures.txt."""
+"""Verdict of a test suite's log against the blocks' known-failure lists."""
 
 import argparse
 import os
@@ -7,8 +7,7 @@ import re
 import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
-KNOWN = os.path.join(ROOT, "dv/cpr/tests/known_failures.txt")
-CASES = os.path.join(ROOT, "dv/cpr/tests/cases")
+KNOWN = [os.path.join(ROOT, f"dv/{block}/tests/known_failures.txt") for block in ("cpr", "eq")]
 CLOSING = re.compile(r"^[A-Za-z0-9_]+: [0-9]+ passed, [0-9]+ failed")
 FAIL_WORD = re.compile(r"\bFAIL\b")
 LINE_LIMIT = 160
@@ -16,8 +15,14 @@ TAIL_LINES = 15
 
 # A line names a case of its suite's list. The unit suites and the model have
 # no case list, so their failures cannot be listed.
-CASE_LISTS = {"top": "top_tests.txt", "top_wide": "top_tests_l128.txt", "perf": "perf_tests.txt"}
-FORMS = {"top": "variant test seed FAIL", "top_wide": "variant test seed FAIL", "perf": "FAIL test"}
+CASE_LISTS = {
+    "top": "dv/cpr/tests/cases/top_tests.txt",
+    "top_wide": "dv/cpr/tests/cases/top_tests_l128.txt",
+    "perf": "dv/cpr/tests/cases/perf_tests.txt",
+    "eq_top": "dv/eq/tests/cases/top_tests.txt",
+    "eq_top_wide": "dv/eq/tests/cases/top_tests_l128.txt",
+}
+FORMS = {suite: "FAIL test" if suite == "perf" else "variant test seed FAIL" for suite in CASE_LISTS}
 
 _entries = None
 
@@ -25,7 +30,7 @@ _entries = None
 def cases(suite):
     """Tests of a suite's case list, named as test_of() names them."""
     found = set()
-    with open(os.path.join(CASES, CASE_LISTS[suite])) as handle:
+    with open(os.path.join(ROOT, CASE_LISTS[suite])) as handle:
         for line in handle:
             fields = line.split()
             if len(fields) < 3 or fields[0].startswith("#"):
@@ -53,24 +58,26 @@ def entries():
     global _entries
     if _entries is None:
         found = []
-        with open(KNOWN) as handle:
-            for number, line in enumerate(handle, 1):
-                fields = line.strip().split(None, 1)
-                if not fields or fields[0].startswith("#"):
-                    continue
+        for path in KNOWN:
+            with open(path) as handle:
+                for number, line in enumerate(handle, 1):
+                    fields = line.strip().split(None, 1)
+                    if not fields or fields[0].startswith("#"):
+                        continue
 
-                # A suite without a text would match every line of its log,
-                # and a typo in a test would hide the failure it stands for
-                suite = fields[0]
-                if len(fields) < 2:
-                    raise ValueError(f"{KNOWN}:{number}: suite {suite} names no failure")
-                if suite != "coverage" and suite not in CASE_LISTS:
-                    raise ValueError(f"{KNOWN}:{number}: suite {suite} is none of coverage, "
-                                     + ", ".join(sorted(CASE_LISTS)))
-                if suite in CASE_LISTS and test_of(suite, fields[1]) not in cases(suite):
-                    raise ValueError(f"{KNOWN}:{number}: {suite} {fields[1]} names no test of "
-                                     f"dv/cpr/tests/cases/{CASE_LISTS[suite]} as {FORMS[suite]}")
-                found.append((suite, fields[1]))
+                    # A suite without a text would match every line of its log,
+                    # and a typo in a test would hide the failure it stands for
+                    suite = fields[0]
+                    where = f"{os.path.relpath(path, ROOT)}:{number}"
+                    if len(fields) < 2:
+                        raise ValueError(f"{where}: suite {suite} names no failure")
+                    if suite != "coverage" and suite not in CASE_LISTS:
+                        raise ValueError(f"{where}: suite {suite} is none of coverage, "
+                                         + ", ".join(sorted(CASE_LISTS)))
+                    if suite in CASE_LISTS and test_of(suite, fields[1]) not in cases(suite):
+                        raise ValueError(f"{where}: {suite} {fields[1]} names no test of "
+                                         f"{CASE_LISTS[suite]} as {FORMS[suite]}")
+                    found.append((suite, fields[1]))
         _entries = found
     return _entries
 

@@ -35,6 +35,7 @@ entries=(
   "build:l128_noml - $wide_share dv/cpr/tb build VARIANT=l128_noml"
   "build:l128_nocross - $wide_share dv/cpr/tb build VARIANT=l128_nocross"
   "build:l128_notrk - $wide_share dv/cpr/tb build VARIANT=l128_notrk"
+  "build:eq_l128 - $wide_share dv/eq/tb build VARIANT=l128"
   "perf:ber build:l128 1 dv/cpr/perf test BUILDS=default TESTS=^(ber|slips)_"
   "perf:evm build:l128 1 dv/cpr/perf test BUILDS=default EXCLUDE=^(ber|slips)_"
   "top_wide:l128 build:l128 1 dv/cpr/tb test-wide VARIANTS=l128"
@@ -45,6 +46,9 @@ entries=(
   "top_wide:l128_noml build:l128_noml 1 dv/cpr/tb test-wide VARIANTS=l128_noml"
   "top_wide:l128_nocross build:l128_nocross 1 dv/cpr/tb test-wide VARIANTS=l128_nocross"
   "top_wide:l128_notrk build:l128_notrk 1 dv/cpr/tb test-wide VARIANTS=l128_notrk"
+  "eq_top_wide:l128 build:eq_l128 1 dv/eq/tb test-wide VARIANTS=l128"
+  "eq_top:l16 - 2 dv/eq/tb test VARIANTS=l16"
+  "eq_top:l8 - 2 dv/eq/tb test VARIANTS=l8"
   "top:l16 - 2 dv/cpr/tb test VARIANTS=l16"
   "tracker - 2 dv/cpr/unit/tracker test"
   "stage2 - 2 dv/cpr/unit/stage2 test"
@@ -55,6 +59,13 @@ entries=(
   "regs - 2 dv/cpr/unit/regs test"
   "unwrap - 2 dv/cpr/unit/unwrap test"
   "model - 1 dv/cpr/model test"
+  "eq_fft - 2 dv/eq/unit/fft test"
+  "eq_filter - 2 dv/eq/unit/filter test"
+  "eq_tracker - 2 dv/eq/unit/tracker test"
+  "eq_adapt - 2 dv/eq/unit/adapt test"
+  "eq_ingress - 2 dv/eq/unit/ingress test"
+  "eq_regs - 2 dv/eq/unit/regs test"
+  "eq_model - 1 dv/eq/model test"
 )
 
 run_suite() {
@@ -69,7 +80,10 @@ run_suite() {
     return
   fi
   case "$name" in
+    build:eq_*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide/eq" JOBS="$wide_jobs" >"$log" 2>&1 ;;
     build:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide" JOBS="$wide_jobs" >"$log" 2>&1 ;;
+    eq_top_wide:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide/eq" >"$log" 2>&1 ;;
+    eq_top:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$build/$tag" JOBS=2 >"$log" 2>&1 ;;
     top_wide:*)
       make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide" LOG_DIR="$build/$tag" PREBUILT=1 >"$log" 2>&1
       ;;
