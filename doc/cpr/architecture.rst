@@ -112,9 +112,10 @@ Step                                                   Cycles Total
 ====================================================== ====== =====
 Input register                                         1      1
 NCO ramp ``base + i*W`` (beside the CORDIC)            (1)
-Polar CORDIC, fold and 12 iterations                   6      7
-NCO subtraction and x4                                 1      8
-Radius index, weight select, term table, products      3      11
+Polar CORDIC, fold and 14 iterations                   7      8
+NCO subtraction, table, radius index, weight select    1      9
+First-order table correction                           1      10
+Weight products                                        1      11
 Carry-save prefix, resolving add with running base     3      14
 Beat hold, window select and subtract                  1      15
 Joint sum and normalization                            2      17

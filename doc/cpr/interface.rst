@@ -125,10 +125,10 @@ Every CORDIC uses the angle constants
   2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860,
   10430, 5215, 2608, 1304, 652, 326, 163, 81
 
-and the gains ``K_n = prod_{i<n} sqrt(1 + 2**(-2*i))`` (``K_12``, ``K_15``,
-``K_16`` are all 1.64676 to six digits). A CORDIC has a number of iterations
-``n`` and a number of appended fraction bits ``G``: its inputs are multiplied
-by ``2**G`` first. The datapath is wide enough that nothing overflows.
+and the gains ``K_n = prod_{i<n} sqrt(1 + 2**(-2*i))`` (``K_12``, ``K_14``,
+``K_15``, ``K_16`` are all 1.64676 to six digits). A CORDIC has a number of
+iterations ``n`` and a number of appended fraction bits ``G``: its inputs are
+multiplied by ``2**G`` first. The datapath is wide enough that nothing overflows.
 
 Vectoring CORDIC ``vec(X, Y; n, G)``:
 
@@ -190,13 +190,38 @@ Stage 1
 
 For each symbol ``x = (I, Q)`` of each polarization:
 
-1. Polar form: ``(a, r) = vec(I, Q; 12, 4)``, except that ``I = Q = 0`` gives
+1. Polar form: ``(a, r) = vec(I, Q; 14, 8)``, except that ``I = Q = 0`` gives
    ``a = 0`` and ``r = 0``.
-2. ``c = 4 * (a - nco) mod 2**24`` and ``u = ((c + 2**13) >>> 14) mod 1024``.
-3. Weight: ``w = WEIGHT[min(31, r >>> (RSHIFT + 4))]``, signed 8 bits.
-4. Term: ``T = (w * cosT(u), w * sinT(u))`` where
-   ``cosT(u) = round(511 * cos(2*pi*u/1024))`` and
-   ``sinT(u) = round(511 * sin(2*pi*u/1024))``.
+2. Fourth-harmonic angle: ``h = (a - nco) mod 2**22``. Four times the angle
+   ``a - nco`` is the A24 angle ``4 * h``, so ``h`` is the fourth-harmonic
+   angle with ``2*pi = 2**22``. It splits into a table index ``u`` and a signed
+   remainder ``e``:
+
+     ``u = ((h + 2**13) >>> 14) mod 256`` and
+     ``e = ((h + 2**13) mod 2**14) - 2**13``,
+
+   so that ``h = (u * 2**14 + e) mod 2**22`` and ``-2**13 <= e < 2**13``.
+3. Remainder in radians: ``d = (e * 201 + 2**9) >>> 10``. This is the
+   remainder ``e * 2*pi / 2**22`` in radians times ``2**17``, with ``pi``
+   taken as ``201 / 64``, and ``-1608 <= d <= 1608``.
+4. Table: ``cosT(u) = round(4095 * cos(2*pi*u/256))`` and
+   ``sinT(u) = round(4095 * sin(2*pi*u/256))``, each in ``[-4095, 4095]``.
+5. First-order correction, which turns the table point by ``d * 2**-17``
+   radians:
+
+     ``C = (cosT(u) * 2**17 - sinT(u) * d + 2**16) >>> 17`` and
+     ``S = (sinT(u) * 2**17 + cosT(u) * d + 2**16) >>> 17``.
+
+   Both lie in ``[-4095, 4095]`` for every ``h``.
+6. Weight: ``w = WEIGHT[min(31, r >>> (RSHIFT + 8))]``, signed 8 bits.
+7. Term: ``T = ((w * C + 2) >>> 2, (w * S + 2) >>> 2)``. Each component
+   lies in ``[-131040, 131040]`` and fits 18 bits.
+
+The angle of ``(C, S)`` is within 3.0e-4 rad of ``2*pi*h / 2**22`` for every
+``h``, which is 0.19 LSB of the 14-bit output phase once divided by four, and
+its magnitude is within 0.04% of 4095. For a symbol of magnitude 50 input
+LSBs or more, the polar angle ``a`` of step 1 is within 0.75 output LSB of
+the exact argument.
 
 For symbol ``n`` with ``h1 = (N1 - 1) / 2``, the window sum is
 ``S1(n) = sum of T(k) for k = n - h1 .. n + h1`` (each component fits 26 bits).
@@ -571,7 +596,8 @@ Radius shift
 ~~~~~~~~~~~~
 
 Stage 1 puts a symbol of magnitude ``|x|`` (input LSBs) in bin
-``floor(|x| * K_12 / 2**RSHIFT)``, and bin 31 also takes everything beyond.
+``floor(|x| * K_14 / 2**RSHIFT)``, and bin 31 also takes everything beyond.
+The rules below use ``K_12``, which differs from ``K_14`` by 4e-8.
 ``RSHIFT`` is the smallest value for which the outer ring of the format plus
 four ``sigma`` stays below bin 31, that is
 ``(R_outer + 4 * sigma) * K_12 < 31 * 2**RSHIFT``. The outer rings are
@@ -727,7 +753,9 @@ A build without the ML stage is held to the same reference, and stage 1 alone
 does not reach it. For 32, 64 and 128QAM the ratio table at the cap keeps only
 the diagonal rings, so the estimate follows the quantization of those few
 points instead of all of them, which is worth several LSBs at the outer ring.
-The term angle ``u`` also steps in four output LSBs, and a constant phase
-puts every diagonal symbol on the same step, so that rounding does not average
-out.
+The arithmetic of stage 1 adds little to that. In a Python model of stage 1
+alone on noiseless 16 to 128QAM at a constant phase, with the windows and
+tables above, ``theta1`` rounded to 14 bits was within 1.2 output LSB of the
+same estimator in real arithmetic (0.4 LSB rms), of which 0.5 LSB is the
+rounding itself.
 
