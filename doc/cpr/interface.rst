@@ -220,7 +220,7 @@ For each symbol ``x = (I, Q)`` of each polarization:
 The angle of ``(C, S)`` is within 3.0e-4 rad of ``2*pi*h / 2**22`` for every
 ``h``, which is 0.19 LSB of the 14-bit output phase once divided by four, and
 its magnitude is within 0.04% of 4095. For a symbol of magnitude 50 input
-LSBs or more, the polar angle ``a`` of step 1 is within 0.75 output LSB of
+LSBs or more, the polar angle ``a`` of step 1 is within 0.76 output LSB of
 the exact argument.
 
 For symbol ``n`` with ``h1 = (N1 - 1) / 2``, the window sum is
