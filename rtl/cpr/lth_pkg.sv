@@ -22,8 +22,10 @@ package lth_pkg;
   localparam int WEIGHT_W = 8;
   localparam int WEIGHTS = 32;
   localparam int WEIGHT_IDX_W = 5;
-  localparam int TRIG_W = 10;  // quarter-wave table amplitude, +/-511
-  localparam int TERM1_W = 18;
+  localparam int TRIG_INDEX_W = 8;  // 256-point table of the fourth harmonic
+  localparam int TRIG_W = 13;  // table and corrected values, +/-4095
+  localparam int TRIG_STEP_W = 12;  // remainder in radians times 2**17, +/-1608
+  localparam int TERM1_W = 18;  // +/-131040
   localparam int SUM1_W = 26;  // one polarization, N1 <= 255
   localparam int JOINT1_W = 27;
   localparam int NORM1_SB = 14;  // normalized vector fits [-2**14, 2**14)
@@ -75,7 +77,8 @@ package lth_pkg;
   };
 
   // CORDIC iteration counts
-  localparam int S1_POLAR_ITER = 12;
+  localparam int S1_POLAR_ITER = 14;
+  localparam int S1_POLAR_GUARD = 8;
   localparam int S1_ARG_ITER = 12;
   localparam int NCO_ROT_ITER = 16;
   localparam int X1_ROT_ITER = 12;

@@ -25,14 +25,13 @@ module lth_stage1 #(
   import lth_pkg::*;
 
   // Schedule points inside the stage
-  localparam int T_RAMP = 6;
+  localparam int T_RAMP = 7;
   localparam int T_WEIGHT = 8;
   localparam int T_TERM = 11;
   localparam int T_WINDOW = 15;
 
   localparam int NCO_W = ANGLE_W - 2;
-  localparam int INDEX_W = 10;
-  localparam logic [NCO_W-1:0] INDEX_ROUND = NCO_W'(1) << (NCO_W - INDEX_W - 1);
+  localparam logic [NCO_W-1:0] INDEX_ROUND = NCO_W'(1) << (NCO_W - TRIG_INDEX_W - 1);
   localparam int GROUP_LANES = (LANES < 8) ? LANES : 8;
   localparam int GROUPS = LANES / GROUP_LANES;
   localparam int HALF_W = N1_W - 1;
@@ -68,11 +67,13 @@ module lth_stage1 #(
   logic [NCO_W-1:0] base_s4;
   logic [NCO_W-1:0] base_s5;
   logic [NCO_W-1:0] base_s6;
+  logic [NCO_W-1:0] base_s7;
   logic signed [FREQ_W-1:0] freq_s3;
   logic signed [FREQ_W-1:0] freq_s4;
   logic signed [FREQ_W-1:0] freq_s5;
-  logic [LANES-1:0][NCO_W-1:0] ramp_s6;
-  logic [LANES-1:0][NCO_W-1:0] lane_nco_s7;
+  logic signed [FREQ_W-1:0] freq_s6;
+  logic [LANES-1:0][NCO_W-1:0] ramp_s7;
+  logic [LANES-1:0][NCO_W-1:0] lane_nco_s8;
 
   // Configuration copies
   logic [GROUPS-1:0] weight_load_q;
@@ -134,14 +135,18 @@ module lth_stage1 #(
       base_s5 <= base_s4;
       freq_s5 <= freq_s4;
     end
+    if (front_valid_q[T_NCO+3]) begin
+      base_s6 <= base_s5;
+      freq_s6 <= freq_s5;
+    end
   end
 
   // Lane offsets i * W, with the half step of the table index folded in
   always_ff @(posedge clk) begin
     if (front_valid_q[T_RAMP-1]) begin
-      base_s6 <= base_s5;
+      base_s7 <= base_s6;
       for (int i = 0; i < LANES; i++) begin
-        ramp_s6[i] <= NCO_W'(NCO_W'(i) * NCO_W'(freq_s5)) - INDEX_ROUND;
+        ramp_s7[i] <= NCO_W'(NCO_W'(i) * NCO_W'(freq_s6)) - INDEX_ROUND;
       end
     end
   end
@@ -149,7 +154,7 @@ module lth_stage1 #(
   always_ff @(posedge clk) begin
     if (front_valid_q[T_RAMP]) begin
       for (int i = 0; i < LANES; i++) begin
-        lane_nco_s7[i] <= base_s6 + ramp_s6[i];
+        lane_nco_s8[i] <= base_s7 + ramp_s7[i];
       end
     end
   end
@@ -191,7 +196,7 @@ module lth_stage1 #(
           .rst_n     (rst_n),
           .in_valid  (ingress_stage1_valid_s1),
           .in_sym    (ingress_stage1_sym_s1[p][i]),
-          .in_nco    (lane_nco_s7[i]),
+          .in_nco    (lane_nco_s8[i]),
           .in_rshift (weight_cfg_q[i/GROUP_LANES].rshift),
           .in_weights(weight_cfg_q[i/GROUP_LANES].weights),
           .out_re    (term_re[p][i]),

@@ -7,7 +7,7 @@ module lth_lane_polar (
     input  logic signed [ 9:0] in_im,
     output logic               out_valid,
     output logic        [23:0] out_angle,
-    output logic signed [15:0] out_mag
+    output logic signed [19:0] out_mag
 );
 
   logic              valid_q;
@@ -22,8 +22,8 @@ module lth_lane_polar (
 
   lth_cordic_vector #(
       .IN_W        (10),
-      .ITER        (12),
-      .GUARD       (4),
+      .ITER        (14),
+      .GUARD       (8),
       .STAGE_ITER  (2),
       .ZERO_RULE   (1'b1),
       .ANGLE_OFFSET(0)

@@ -11,7 +11,7 @@ COVERAGE_DIR ?=
 # LANES CYCLES
 SETS := 4:4000 8:3000
 
-SOURCES := $(addprefix $(ROOT)/rtl/,lth_pkg.sv lth_beat_hold.sv lth_norm.sv lth_trig_rom.sv \
+SOURCES := $(addprefix $(ROOT)/rtl/cpr/,lth_pkg.sv lth_beat_hold.sv lth_norm.sv lth_trig_rom.sv \
 	lth_cordic_stages.sv lth_cordic_vector.sv lth_window_sum.sv lth_stage1_term.sv lth_stage1.sv \
 	checkers/lth_window_sum_checker.sv checkers/lth_stage1_checker.sv) \
 	$(ROOT)/dv/cpr/unit/stage1/tb_stage1.sv

@@ -175,8 +175,14 @@ module tb_stage1 #(
                                output longint out_im);
     longint angle;
     longint radius;
-    longint c;
+    longint h;
     longint u;
+    longint e;
+    longint d;
+    longint cos_u;
+    longint sin_u;
+    longint fine_cos;
+    longint fine_sin;
     longint index;
     longint weight;
     real phase;
@@ -185,19 +191,25 @@ module tb_stage1 #(
       angle  = 0;
       radius = 0;
     end else begin
-      vec(re, im, 12, 4, angle, radius);
+      vec(re, im, 14, 8, angle, radius);
     end
-    c = modulo(4 * (angle - nco), 24);
-    u = modulo((c + (longint'(1) << 13)) >>> 14, 10);
-    index = radius >>> (settings.rshift + 4);
+    h = modulo(angle - nco, 22);
+    u = modulo((h + (longint'(1) << 13)) >>> 14, 8);
+    e = modulo(h + (longint'(1) << 13), 14) - (longint'(1) << 13);
+    d = (e * 201 + (longint'(1) << 9)) >>> 10;
+    phase = 2.0 * 3.14159265358979323846 * real'(u) / 256.0;
+    cos_u = round_away(4095.0 * $cos(phase));
+    sin_u = round_away(4095.0 * $sin(phase));
+    fine_cos = (cos_u * (longint'(1) << 17) - sin_u * d + (longint'(1) << 16)) >>> 17;
+    fine_sin = (sin_u * (longint'(1) << 17) + cos_u * d + (longint'(1) << 16)) >>> 17;
+    index = radius >>> (settings.rshift + 8);
     if (index > 31) begin
       index = 31;
       saturated_index++;
     end
     weight = longint'($signed(settings.weights[index]));
-    phase = 2.0 * 3.14159265358979323846 * real'(u) / 1024.0;
-    out_re = weight * round_away(511.0 * $cos(phase));
-    out_im = weight * round_away(511.0 * $sin(phase));
+    out_re = (weight * fine_cos + 2) >>> 2;
+    out_im = (weight * fine_sin + 2) >>> 2;
   endfunction
 
   function automatic longint theta1(int beat, int pol, int lane);
