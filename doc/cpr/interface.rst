@@ -599,6 +599,21 @@ which keeps the stage-1 cycle-slip rate of its short window (``N1 = 17``) low.
 With the ratio table we measured a spurious stage-1 unwrap step that cancelled
 an injected slip before a pilot saw it.
 
+In the build without the ML stage, 16QAM keeps the A4 table only on a link
+with phase noise, whose window follows the linewidth, and an Es/N0 below the
+cap. A link at zero linewidth and a noiseless input use the ratio table
+instead. There stage 1
+gives the final phase, and the A4 weight of the middle ring, whose points
+(3, 1) and (1, 3) have fourth harmonics on either side of the carrier's,
+turns the estimate toward whichever of them the window holds more of. On a
+noiseless constant phase this is worth up to about 500 LSB of ``out_phase``.
+The ratio table of the cap leaves that ring at 0. With phase noise the A4
+table stays, because the ratio table at ``N1 = 17`` has the cycle-slip problem
+above. For example, the model at 18.4 dB and zero linewidth made 48 spurious
+unwrap steps in 51 million symbols at ``N1 = 17`` with the ratio table and
+none with the A4 table, and none in 7.7 million with the ratio table at
+``N1 = 255``.
+
 **A4 rule.** Bin ``i`` has the centre radius
 ``r_i = (i + 0.5) * 2**RSHIFT / K_12`` in input LSBs. Its weight follows the
 fourth circular harmonic of the log-likelihood on that circle,
@@ -653,7 +668,8 @@ and 220), and a centered window must be odd, so we take each one symbol
 longer. With no phase noise, a longer window only lowers the
 estimator noise, so 32, 64 and 128QAM set both windows to their largest legal
 values (``N1 = NMAX1``, ``N2 = NMAX2``). 16QAM stays at ``N1 = 17`` with its
-A4 table and sets only ``N2 = NMAX2``.
+A4 table and sets only ``N2 = NMAX2``. Without the ML stage it loads the ratio
+table there and takes ``N1 = NMAX1`` like the other formats.
 
 Tracker gains and lock threshold
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -721,10 +737,11 @@ build without the ML stage. Only symbols are held to it whose window, and with
 the ML stage the stage-1 windows of every symbol in it, lie at one phase.
 
 The 16QAM constant-phase test loads the A4 table of its operating point
-(18.4 dB), and the other formats load the table of the cap.
+(18.4 dB), and the other formats load the table of the cap. Without the ML
+stage 16QAM loads the table of the cap too.
 
 A build without the ML stage is held to the same reference, and stage 1 alone
-does not reach it. For 32, 64 and 128QAM the ratio table at the cap keeps only
+does not reach it. The ratio table at the cap keeps only
 the diagonal rings, so the estimate follows the quantization of those few
 points instead of all of them, which is worth several LSBs at the outer ring.
 The term angle ``u`` also steps in four output LSBs, and a constant phase

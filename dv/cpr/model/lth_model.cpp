@@ -872,8 +872,10 @@ void radius_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
   }
 }
 
-void link_weights(int mod, double snr_db, int spacing, int rshift, int* w) {
-  if (mod == 0)
+void link_weights(int mod, double snr_db, int spacing, int rshift, bool has_ml, bool phase_noise,
+                  int* w) {
+  const bool a4 = has_ml || (phase_noise && snr_db < kWeightSnrCapDb);
+  if (mod == 0 && a4)
     a4_weights(mod, snr_db, spacing, rshift, w);
   else
     radius_weights(mod, snr_db, spacing, rshift, w);

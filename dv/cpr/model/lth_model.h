@@ -228,7 +228,9 @@ double weight_snr_db(double snr_db);
 void a4_weights(int mod, double snr_db, int spacing, int rshift, int* w);
 void radius_weights(int mod, double snr_db, int spacing, int rshift, int* w);
 
-// A4 table for 16QAM, ratio table for the other formats
-void link_weights(int mod, double snr_db, int spacing, int rshift, int* w);
+// A4 table for 16QAM, ratio table for the other formats. Without the ML stage, 16QAM takes
+// the ratio table too unless the link has phase noise and noise below the cap.
+void link_weights(int mod, double snr_db, int spacing, int rshift, bool has_ml, bool phase_noise,
+                  int* w);
 
 }  // namespace lth

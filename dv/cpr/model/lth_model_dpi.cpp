@@ -92,9 +92,10 @@ void lth_model_clear_status(int mask) { get().clear_status(mask); }
 
 void lth_model_set_var_log2(int var_log2) { get().set_var_log2(var_log2); }
 
-void lth_model_weights(int mod_, double snr_db, int spacing, int rshift, const svOpenArrayHandle w) {
+void lth_model_weights(int mod_, double snr_db, int spacing, int rshift, int has_ml, int phase_noise,
+                       const svOpenArrayHandle w) {
   std::vector<int> table(lth::kWeights, 0);
-  lth::link_weights(mod_, snr_db, spacing, rshift, table.data());
+  lth::link_weights(mod_, snr_db, spacing, rshift, has_ml != 0, phase_noise != 0, table.data());
   write_ints(w, table);
 }
 }

@@ -28,11 +28,11 @@ package lth_model_dpi_pkg;
   import "DPI-C" function void lth_model_clear_stats();     // as CTRL.CLEAR_STATS between beats
   import "DPI-C" function void lth_model_clear_status(input int mask);  // as a W1C write
   import "DPI-C" function void lth_model_set_var_log2(input int var_log2);  // VAR_CTRL
-  // Weight table from the fourth circular harmonic A4(r) of the log-likelihood of the
-  // modulation at the given SNR (dB, Es/N0 per complex symbol) for SPACING and RSHIFT:
-  // entry i is A4 at the centre of radius bin i (CORDIC radius r >>> (RSHIFT+4) == i, so
-  // |x| = (i + 0.5) * 2**RSHIFT / K_12 input LSBs), scaled so the largest magnitude is 127,
-  // rounded. Sign as the specification requires (diagonal rings negative).
+  // Link weight table of the specification's section Link settings for the modulation, SNR
+  // (dB, Es/N0 per complex symbol), SPACING and RSHIFT, scaled to +/-127. has_ml is the build's
+  // HAS_ML, and phase_noise is 1 for a link whose windows follow the linewidth.
   import "DPI-C" function void lth_model_weights(input int mod_, input real snr_db,
-                                                 input int spacing, input int rshift, output int w[]);
+                                                 input int spacing, input int rshift,
+                                                 input int has_ml, input int phase_noise,
+                                                 output int w[]);
 endpackage

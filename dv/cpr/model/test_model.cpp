@@ -1,4 +1,5 @@
 // Self-test of the reference model against hand-worked and independent computations
+#include <algorithm>
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
@@ -189,7 +190,7 @@ double wrap14(double d) {
 double to14(double radians) { return radians * 16384.0 / (2.0 * kPi); }
 
 void fill_weights(Settings& s, int mod, double snr_db) {
-  link_weights(mod, snr_db, s.spacing, s.rshift, s.weight);
+  link_weights(mod, snr_db, s.spacing, s.rshift, true, true, s.weight);
 }
 
 // CORDIC examples worked by hand, n = 4 and G = 2 unless noted
@@ -538,6 +539,84 @@ void test_no_ml() {
                    "decision beat %ld lane %d", b, i);
         }
     });
+  }
+}
+
+// No-ML 16QAM table on a noiseless constant phase
+
+void test_no_ml_table() {
+  Case t("no-ML 16QAM table");
+  const int spacing = 1520;
+  const int rshift = 5;
+  const double scale = spacing / 16.0;
+  const double k12 = cordic_gain(12);
+  auto bin = [&](double levels) { return static_cast<int>(levels * scale * k12 / 32.0); };
+
+  int table[kWeights], a4[kWeights], ratio[kWeights], capped[kWeights];
+  a4_weights(0, 18.4, spacing, rshift, a4);
+  radius_weights(0, 18.4, spacing, rshift, ratio);
+  radius_weights(0, kWeightSnrCapDb, spacing, rshift, capped);
+  auto same = [&](const int* want, const char* what) {
+    for (int i = 0; i < kWeights; ++i)
+      if (table[i] != want[i])
+        return t.expect(false, "%s: bin %d is %d, not %d", what, i, table[i], want[i]);
+    return true;
+  };
+
+  // Rule
+  link_weights(0, 18.4, spacing, rshift, true, false, table);
+  same(a4, "with ML, no phase noise");
+  link_weights(0, 18.4, spacing, rshift, false, true, table);
+  same(a4, "no ML, phase noise");
+  link_weights(0, 18.4, spacing, rshift, false, false, table);
+  same(ratio, "no ML, no phase noise");
+  link_weights(0, 1000.0, spacing, rshift, false, true, table);
+  same(capped, "no ML, noiseless");
+
+  // Only the diagonal rings carry weight on a noiseless link
+  const int inner = bin(std::sqrt(2.0));
+  const int middle = bin(std::sqrt(10.0));
+  const int outer = bin(std::sqrt(18.0));
+  t.expect(capped[inner] < 0 && capped[outer] < 0, "diagonal rings %d %d", capped[inner],
+           capped[outer]);
+  t.expect(capped[middle] == 0, "middle ring %d", capped[middle]);
+
+  // Every weighted point lies on a diagonal, so the real-arithmetic stage-1 phase stays within
+  // the largest angle that input rounding gives an inner diagonal point. The A4 table, whose
+  // middle ring follows the data, must break the same bound.
+  const double bound = to14(std::asin(0.5 / scale));
+  const int lanes = 16;
+  for (bool use_a4 : {false, true}) {
+    long beyond = 0;
+    double worst = 0.0;
+    for (double phase : {0.3, -0.5, 0.05, 0.7}) {
+      Model model(lanes, false, true, true);
+      Settings s;
+      s.spacing = spacing;
+      s.rshift = rshift;
+      s.n1 = 17;
+      std::copy(use_a4 ? a4 : capped, (use_a4 ? a4 : capped) + kWeights, s.weight);
+      model.config(s.words().data());
+
+      Transmitter tx;
+      tx.lanes = lanes;
+      tx.scale = scale;
+      tx.phase = phase;
+      run(model, tx, 60, [&](long b, const Output& out) {
+        if (b == 0) return;
+        for (size_t k = 0; k < out.phase_real.size(); ++k) {
+          const double err = std::fabs(wrap14(to14(out.phase_real[k]) - to14(phase)));
+          worst = std::max(worst, err);
+          if (err > bound) ++beyond;
+        }
+      });
+    }
+    std::printf("  %s table: worst real-path stage-1 error %.2f LSB, bound %.2f LSB\n",
+                use_a4 ? "A4" : "no-ML", worst, bound);
+    if (use_a4)
+      t.expect(beyond > 0, "the A4 table stays within the bound, so the check tells nothing");
+    else
+      t.expect(beyond == 0, "%ld phases beyond %.2f LSB, worst %.2f", beyond, bound, worst);
   }
 }
 
@@ -1193,7 +1272,7 @@ void test_a4_weights() {
   int w[kWeights];
   const double k12 = cordic_gain(12);
   for (double snr : {12.0, 20.0, 30.0}) {
-    link_weights(0, snr, 1024, 4, w);
+    link_weights(0, snr, 1024, 4, true, true, w);
     auto bin = [&](double levels) { return static_cast<int>(levels * 64.0 * k12 / 16.0); };
     const int inner = bin(std::sqrt(2.0));
     const int middle = bin(std::sqrt(10.0));
@@ -1214,7 +1293,7 @@ void test_ratio_weights() {
   const double k12 = cordic_gain(12);
   auto bin = [&](double levels) { return static_cast<int>(levels * 46.0 * k12 / 32.0); };
   for (double snr : {24.5, 30.0}) {
-    link_weights(2, snr, 736, 5, w);
+    link_weights(2, snr, 736, 5, true, true, w);
     const int inner = bin(std::sqrt(2.0));
     const int outer = bin(std::sqrt(98.0));
     t.expect(w[inner] < 0 && w[outer] < -100, "snr %g: diagonal rings %d %d", snr, w[inner],
@@ -1226,8 +1305,8 @@ void test_ratio_weights() {
   }
 
   int capped[kWeights];
-  link_weights(2, 1000.0, 736, 5, w);
-  link_weights(2, kWeightSnrCapDb, 736, 5, capped);
+  link_weights(2, 1000.0, 736, 5, true, true, w);
+  link_weights(2, kWeightSnrCapDb, 736, 5, true, true, capped);
   for (int i = 0; i < kWeights; ++i)
     t.expect(w[i] == capped[i], "bin %d: %d at 1000 dB, %d at the cap", i, w[i], capped[i]);
 }
@@ -1244,6 +1323,7 @@ int main() {
   test_constant_phase(false);
   test_constant_phase(true);
   test_no_ml();
+  test_no_ml_table();
   test_high_snr();
   test_slip_hand();
   test_pilot_dense();

@@ -189,7 +189,7 @@ class lth_perf_tests extends lth_tests;
 
   //--------------------------------------------------------------------------
   // Link set-up
-  function automatic cfg_t cfg_point(int modulation, int n2, real weight_snr_db);
+  function automatic cfg_t cfg_point(int modulation, int n2, real weight_snr_db, bit phase_noise);
     cfg_t c;
     int weights[32];
     c = cfg_reset();
@@ -199,7 +199,8 @@ class lth_perf_tests extends lth_tests;
     c.n1 = point_n1;
     c.n2 = n2;
     c.vote = 2;
-    lth_model_weights(modulation, weight_snr_db, c.spacing, c.rshift, weights);
+    lth_model_weights(modulation, weight_snr_db, c.spacing, c.rshift, HAS_ML, phase_noise,
+                      weights);
     for (int i = 0; i < 32; i++) begin
       c.weight[i] = weights[i];
     end
@@ -238,7 +239,7 @@ class lth_perf_tests extends lth_tests;
     int limit;
     longint difference;
     operating_point(modulation);
-    c = cfg_point(modulation, min_int(point_n1, 63), point_snr_db);
+    c = cfg_point(modulation, min_int(point_n1, 63), point_snr_db, 1'b1);
     bring_up(c, 64, point_snr_db, point_linewidth);
     laser.phase = 0.0;
     start_watch();
@@ -288,9 +289,10 @@ class lth_perf_tests extends lth_tests;
     int fd;
     operating_point(modulation);
     // Without phase noise the longest windows leave the least estimator noise.
-    // 16QAM keeps its link window N1 along with its A4 table.
-    c = cfg_point(modulation, NMAX2, point_snr_db);
-    if (modulation != 0) c.n1 = NMAX1;
+    // 16QAM keeps its link window N1 along with its A4 table, which only the
+    // build with the ML stage loads here.
+    c = cfg_point(modulation, NMAX2, point_snr_db, 1'b0);
+    if (modulation != 0 || !HAS_ML) c.n1 = NMAX1;
     bring_up(c, 64, point_snr_db, 0.0);
     laser.phase = 0.3;
     start_watch();
@@ -397,7 +399,8 @@ class lth_perf_tests extends lth_tests;
     logic [31:0] slip_count[POLS];
 
     operating_point(0);
-    c = cfg_point(0, min_int(point_n1, 63), point_snr_db);
+    // Settings of the operating point, although the carrier here has no phase noise
+    c = cfg_point(0, min_int(point_n1, 63), point_snr_db, 1'b1);
     bring_up(c, pilot_spacing, point_snr_db, 0.0);
     carrier_phase = 0.0;
 
@@ -522,8 +525,9 @@ class lth_perf_tests extends lth_tests;
     string first_miss;
 
     operating_point(modulation);
-    // The 16QAM table stays the one of the link SNR
-    c = cfg_point(modulation, min_int(point_n1, 63), modulation == 0 ? point_snr_db : 1000.0);
+    // The A4 table of 16QAM stays the one of the link SNR
+    c = cfg_point(modulation, min_int(point_n1, 63),
+                  (modulation == 0 && HAS_ML) ? point_snr_db : 1000.0, 1'b0);
     bring_up(c, 16, 1000.0, 0.0);
 
     // The reference sums over the estimate's own window, but an output also

@@ -92,7 +92,8 @@
     for (int r = 7; r >= 0; r--) begin
       if ((ring + 4.0 * sigma) * SOAK_K12 < 31.0 * real'(1 << r)) c.rshift = r;
     end
-    lth_model_weights(modulation, noisy ? snr_db : 40.0, c.spacing, c.rshift, weights);
+    lth_model_weights(modulation, noisy ? snr_db : 40.0, c.spacing, c.rshift, HAS_ML, 1,
+                      weights);
     for (int i = 0; i < 32; i++) begin
       c.weight[i] = weights[i];
     end

@@ -118,7 +118,7 @@ class lth_tests;
     c.n2 = min_int(15, NMAX2);
     c.ki = KI_MIN + 1;
     c.kp = KP_MIN + 2;
-    lth_model_weights(modulation, snr_db, c.spacing, c.rshift, weights);
+    lth_model_weights(modulation, snr_db, c.spacing, c.rshift, HAS_ML, 1, weights);
     for (int i = 0; i < 32; i++) begin
       c.weight[i] = weights[i];
     end
