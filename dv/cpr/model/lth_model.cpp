@@ -24,12 +24,12 @@ int bit_length(i64 v) {
 }
 
 struct Tables {
-  i64 cos_t[1024];
-  i64 sin_t[1024];
+  i64 cos_t[256];
+  i64 sin_t[256];
   Tables() {
-    for (int u = 0; u < 1024; ++u) {
-      cos_t[u] = static_cast<i64>(std::round(511.0 * std::cos(2.0 * kPi * u / 1024.0)));
-      sin_t[u] = static_cast<i64>(std::round(511.0 * std::sin(2.0 * kPi * u / 1024.0)));
+    for (int u = 0; u < 256; ++u) {
+      cos_t[u] = static_cast<i64>(std::round(4095.0 * std::cos(2.0 * kPi * u / 256.0)));
+      sin_t[u] = static_cast<i64>(std::round(4095.0 * std::sin(2.0 * kPi * u / 256.0)));
     }
   }
 };
@@ -185,6 +185,17 @@ Vec2 norm(i64 x_in, i64 y_in, int b) {
   if (x_in == 0 && y_in == 0) return {0, 0};
   const int e = std::max(sb(x_in), sb(y_in)) - b;
   return {asr(x_in, e), asr(y_in, e)};
+}
+
+// Stage-1 fourth-harmonic point
+
+Vec2 harmonic_point(i64 h) {
+  const Tables& t = tables();
+  const i64 u = floor_mod(asr(h + (1 << 13), 14), 256);
+  const i64 e = floor_mod(h + (1 << 13), 1 << 14) - (1 << 13);
+  const i64 d = asr(e * 201 + (1 << 9), 10);
+  return {asr(t.cos_t[u] * (i64{1} << 17) - t.sin_t[u] * d + (1 << 16), 17),
+          asr(t.sin_t[u] * (i64{1} << 17) + t.cos_t[u] * d + (1 << 16), 17)};
 }
 
 // Slicers
@@ -412,8 +423,7 @@ void Model::tracker(Beat& b) {
 
 void Model::stage1_terms(Beat& b) {
   const Config& c = *b.cfg;
-  const Tables& t = tables();
-  const double k12 = cordic_gain(12);
+  const double k14 = cordic_gain(14);
 
   for (int p = 0; p < kPols; ++p) {
     Vec2 running = prefix(p, b.index * lanes_ - 1, false);
@@ -422,14 +432,13 @@ void Model::stage1_terms(Beat& b) {
 
       i64 a = 0, r = 0;
       if (s.in_i != 0 || s.in_q != 0) {
-        const Polar pol = vec(s.in_i, s.in_q, 12, 4);
+        const Polar pol = vec(s.in_i, s.in_q, 14, 8);
         a = pol.angle;
         r = pol.mag;
       }
-      const i64 cval = floor_mod(4 * (a - s.nco), kTurn24);
-      const i64 u = floor_mod(asr(cval + (1 << 13), 14), 1024);
-      const i64 w = c.weight[std::min<i64>(31, asr(r, c.rshift + 4))];
-      s.term1 = {w * t.cos_t[u], w * t.sin_t[u]};
+      const Vec2 point = harmonic_point(floor_mod(a - s.nco, i64{1} << 22));
+      const i64 w = c.weight[std::min<i64>(31, asr(r, c.rshift + 8))];
+      s.term1 = {asr(w * point.x + 2, 2), asr(w * point.y + 2, 2)};
       running.x += s.term1.x;
       running.y += s.term1.y;
       s.prefix1 = running;
@@ -438,7 +447,7 @@ void Model::stage1_terms(Beat& b) {
       const double mag = std::hypot(double(s.in_i), double(s.in_q));
       const double arg = std::atan2(double(s.in_q), double(s.in_i));
       const double nco = 2.0 * kPi * double(s.nco) / double(kTurn24);
-      const int bin = static_cast<int>(std::min(31.0, std::floor(mag * k12 / std::ldexp(1.0, c.rshift))));
+      const int bin = static_cast<int>(std::min(31.0, std::floor(mag * k14 / std::ldexp(1.0, c.rshift))));
       s.term1_real = double(c.weight[bin]) * std::polar(1.0, 4.0 * (arg - nco));
     }
   }

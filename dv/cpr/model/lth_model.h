@@ -50,6 +50,9 @@ Vec2 rot(i64 x_in, i64 y_in, i64 t, int n, int g, bool fold);
 Vec2 paired_turn(Vec2 v, const Polar& p, int n, int g);
 Vec2 norm(i64 x_in, i64 y_in, int b);
 
+// Stage-1 (C, S) of a fourth-harmonic angle h, 2*pi = 2**22
+Vec2 harmonic_point(i64 h);
+
 // Slicers, modulation 0..3 as MOD
 int mod_lmax(int mod);
 Vec2 slice(Vec2 v, i64 ds, int mod);

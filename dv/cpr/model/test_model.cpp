@@ -271,6 +271,57 @@ void test_cordic_bounds() {
   }
 }
 
+// Stage-1 polar form and fourth-harmonic point against the bounds of the specification
+
+void test_stage1_term() {
+  Case t("stage-1 term arithmetic");
+
+  // Worked by hand
+  const struct {
+    i64 h, c, s;
+  } hand[] = {{0, 4095, 0}, {1 << 20, 0, 4095}, {100, 4095, 1}, {(1 << 22) - 100, 4095, -1},
+              {1 << 21, -4095, 0}};
+  for (const auto& ex : hand) {
+    const Vec2 p = harmonic_point(ex.h);
+    t.expect(p.x == ex.c && p.y == ex.s, "h %lld: (%lld, %lld), not (%lld, %lld)",
+             (long long)ex.h, (long long)p.x, (long long)p.y, (long long)ex.c, (long long)ex.s);
+  }
+
+  // Every h
+  double worst_angle = 0.0, worst_gain = 0.0;
+  i64 widest_term = 0;
+  for (i64 h = 0; h < (i64{1} << 22); ++h) {
+    const Vec2 p = harmonic_point(h);
+    t.expect(std::llabs(p.x) <= 4095 && std::llabs(p.y) <= 4095, "h %lld: (%lld, %lld) out of range",
+             (long long)h, (long long)p.x, (long long)p.y);
+    const double want = 2.0 * kPi * double(h) / double(1 << 22);
+    const double off = std::remainder(std::atan2(p.y, p.x) - want, 2.0 * kPi);
+    worst_angle = std::max(worst_angle, std::fabs(off));
+    worst_gain = std::max(worst_gain, std::fabs(std::hypot(p.x, p.y) / 4095.0 - 1.0));
+    for (i64 w : {-128, 127}) {
+      widest_term = std::max<i64>(widest_term, std::llabs(asr(w * p.x + 2, 2)));
+      widest_term = std::max<i64>(widest_term, std::llabs(asr(w * p.y + 2, 2)));
+    }
+  }
+  t.expect(worst_angle <= 3.0e-4, "table angle off by %.3g rad", worst_angle);
+  t.expect(worst_gain <= 4e-4, "table magnitude off by %.3g", worst_gain);
+  t.expect(widest_term <= 131040, "term component %lld", (long long)widest_term);
+
+  // Polar angle of every input of magnitude 50 or more
+  double worst_polar = 0.0;
+  for (int x = -512; x < 512; ++x)
+    for (int y = -512; y < 512; ++y) {
+      if (std::hypot(x, y) < 50.0) continue;
+      const Polar p = vec(x, y, 14, 8);
+      const double angle = p.angle * 2.0 * kPi / 16777216.0;
+      const double err = std::remainder(angle - std::atan2(y, x), 2.0 * kPi);
+      worst_polar = std::max(worst_polar, std::fabs(err) * 16384.0 / (2.0 * kPi));
+    }
+  t.expect(worst_polar <= 0.75, "polar angle off by %.3f output LSB", worst_polar);
+  std::printf("  table angle %.3g rad, magnitude %.3g, widest term %lld, polar angle %.3f LSB\n",
+              worst_angle, worst_gain, (long long)widest_term, worst_polar);
+}
+
 // Serial unwrapper on hand-made sequences
 
 void test_unwrapper() {
@@ -1316,6 +1367,7 @@ void test_ratio_weights() {
 int main() {
   test_cordic_examples();
   test_cordic_bounds();
+  test_stage1_term();
   test_unwrapper();
   test_slicer_hand();
   test_slicer_nearest();
