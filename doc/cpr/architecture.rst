@@ -140,6 +140,21 @@ Output register                                        1      52
 Totals from cycle 15 on are counted from beat ``n+1``, and from 35 on from beat
 ``n+2``.
 
+Stage-1 term
+------------
+
+The term angle has to resolve a fraction of an output LSB, because a
+build without the ML stage takes its phase from stage 1 alone. The top 8
+bits of the fourth-harmonic angle pick a point of a 256-point table of
+amplitude 4095, and the remaining 14 bits, scaled to radians, turn that point
+to first order. The turn costs two 13 x 12-bit products in a cycle that used to
+hold only a register, and it leaves at most 0.19 output LSB of angle error,
+so the table is a quarter the length of the old 1,024-point one. The polar
+CORDIC runs 14 iterations with 8 guard bits, which takes one more stage, and
+we moved the NCO subtraction into the table cycle to keep the term at
+cycle 11. The weight product is rounded by two bits, so the term stays at 18
+bits and the window sums keep their widths.
+
 Unit interfaces
 ---------------
 
