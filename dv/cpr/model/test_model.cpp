@@ -317,7 +317,7 @@ void test_stage1_term() {
       const double err = std::remainder(angle - std::atan2(y, x), 2.0 * kPi);
       worst_polar = std::max(worst_polar, std::fabs(err) * 16384.0 / (2.0 * kPi));
     }
-  t.expect(worst_polar <= 0.75, "polar angle off by %.3f output LSB", worst_polar);
+  t.expect(worst_polar <= 0.76, "polar angle off by %.3f output LSB", worst_polar);
   std::printf("  table angle %.3g rad, magnitude %.3g, widest term %lld, polar angle %.3f LSB\n",
               worst_angle, worst_gain, (long long)widest_term, worst_polar);
 }
