@@ -104,13 +104,24 @@ Seven performance cases over the four builds (on that run's binaries) and
 `trk_lock80`, `trk_lock_thr` and `trk_scaled_pos` were run again after them
 with the same verdicts.
 
+The stage-1 term changed after that, to a 14-iteration polar CORDIC and a
+256-point table corrected to first order (see the architecture document). On
+the new RTL we ran `make lint`, `make elab` and `make formal`, every unit
+test and the model self-test, the top-level tests at `LANES = 16` and `4`,
+the `LANES = 128` top-level tests of the default build and of the builds
+without the ML stage and without the tracker, and the performance cases of
+those three builds. The rows of these targets give the new figures, and the
+performance rows of the build without cross slicing are still those of the
+earlier run. Coverage, the mutants, the gate-level checks, the layouts and
+`.ci/run` as a whole were not run again.
+
 | Check | Result |
 | --- | --- |
 | Top-level tests, default build at `LANES = 16` (`make test`) | 25 of 25 pass, among them two seeds of the random `soak` test |
 | Top-level tests of the three reduced builds at `LANES = 4` (`make test`) | 39 of 39 pass (`regs`, `mods`, `commit`, `reset`, `gaps`, `windows`, `extremes`, `wrap`, `stats` and two `soak` seeds in each, and `trk_scaled_pos`, `trk_scaled_neg` and `trk_lock_thr` in the two builds with the tracker) |
 | Top-level tests at `LANES = 128`, default build (`regs`, `windows`, `trk_lock50`, `commit`, `wrap`) and `regs`, `mods` on each reduced build (`make test`) | 11 of 11 pass |
-| Unit testbenches and model self-test (`make test`) | 152 of 152 pass (model 21, registers 70, tracker 30, unwrapper 9, slip 8, stage 2 6, window sum 6, stage 1 2) |
-| Performance tests (`make test`, tables below) | 17 of 17 pass in the default build, 11 of 11 in the build without cross slicing and 17 of 17 in the build without the tracker; the build without the ML stage passes 9 of 17, and its 8 misses are known failures |
+| Unit testbenches and model self-test (`make test`) | 154 of 154 pass (model 23, registers 70, tracker 30, unwrapper 9, slip 8, stage 2 6, window sum 6, stage 1 2) |
+| Performance tests (`make test`, tables below) | 17 of 17 pass in the default build, 11 of 11 in the build without cross slicing and 17 of 17 in the build without the tracker; the build without the ML stage passes 11 of 17, and its 6 misses are known failures |
 | Latency, checked on every beat of every top-level test (`make test`) | 54 cycles (`LATENCY`) with continuous input |
 | Proofs (`make formal`) | 14 of 14 tasks pass, all unbounded; times and methods in `doc/cpr/formal.rst` |
 | Line coverage of `rtl/` (`make coverage`) | 555 of 555 (100%) |
@@ -135,15 +146,15 @@ Targets of the requirements, default build at `LANES = 128`, measured by the
 
 | Target | Test | Measured | Verdict |
 | --- | --- | --- | --- |
-| BER within 10% or 20 errors of the real-arithmetic model, 16QAM 18.4 dB, 1e-4, N1 = 17 | `ber_16qam` | 92 errors against 88 (514,080 bits) | pass |
-| same, 32QAM 20.8 dB, 2.3e-5, N1 = 61 | `ber_32qam` | 212 against 217 | pass |
+| BER within 10% or 20 errors of the real-arithmetic model, 16QAM 18.4 dB, 1e-4, N1 = 17 | `ber_16qam` | 91 errors against 88 (514,080 bits) | pass |
+| same, 32QAM 20.8 dB, 2.3e-5, N1 = 61 | `ber_32qam` | 211 against 217 | pass |
 | same, 64QAM 24.5 dB, 1.3e-5, N1 = 51 | `ber_64qam` | 152 against 140 | pass |
-| same, 128QAM 26.6 dB, 1.7e-6, N1 = 221 | `ber_128qam` | 424 against 420 | pass |
-| Output SNR from EVM within 0.1 dB of the input, zero linewidth | `evm_16qam`, `_32qam`, `_64qam`, `_128qam` | +0.035, +0.040, +0.037, -0.025 dB | pass |
+| same, 128QAM 26.6 dB, 1.7e-6, N1 = 221 | `ber_128qam` | 431 against 420 | pass |
+| Output SNR from EVM within 0.1 dB of the input, zero linewidth | `evm_16qam`, `_32qam`, `_64qam`, `_128qam` | +0.035, +0.040, +0.037, -0.033 dB | pass |
 | Zero-linewidth BER against erfc theory (99.9% interval) | `erfc_16qam`, `erfc_64qam` | 155 errors (115 to 197), 262 errors (177 to 276) | pass |
 | 95% of 200 quarter-turn slips corrected within four pilot periods, one count each | `slips_16`, `slips_64`, `slips_256` | 100%, worst 31, 127, 510 symbols | pass |
 | Noiseless constant phase within 1 LSB of the sample phase | `const_phase_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 1 LSB; against the applied angle worst 4, 3, 3, 1 LSB | pass |
-| same, build without the ML stage | `const_phase_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 538, 7, 10, 12 LSB | miss |
+| same, build without the ML stage | `const_phase_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 7, 6, 9, 11 LSB | miss |
 
 The same targets in the three reduced builds at `LANES = 128` (same suite).
 The build without cross slicing cannot be set to 32 or 128QAM, so only its
@@ -152,14 +163,14 @@ square formats are measured:
 | Target | Build | Tests | Measured | Verdict |
 | --- | --- | --- | --- | --- |
 | BER within 10% or 20 errors of the real-arithmetic model | no cross | `ber_nocross_16qam`, `_64qam` | 110 against 110, 142 against 145 | pass |
-| same | no tracker | `ber_notrk_16qam`, `_32qam`, `_64qam`, `_128qam` | 102/100, 249/240, 142/137, 371/385 | pass |
-| same, against the real-arithmetic receiver without stage 2 | no ML | `ber_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | 265/269, 534/532, 341/326, 1,751/1,768 | pass |
+| same | no tracker | `ber_notrk_16qam`, `_32qam`, `_64qam`, `_128qam` | 101/100, 249/240, 142/137, 383/385 | pass |
+| same, against the real-arithmetic receiver without stage 2 | no ML | `ber_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | 268/269, 536/532, 339/326, 1,763/1,768 | pass |
 | Output SNR from EVM within 0.1 dB, zero linewidth | no cross | `evm_nocross_16qam`, `_64qam` | +0.036, +0.021 dB | pass |
-| same | no tracker | `evm_notrk_16qam`, `_32qam`, `_64qam`, `_128qam` | +0.027, +0.029, +0.026, -0.014 dB | pass |
-| same | no ML | `evm_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | -0.497, -0.101, -0.046, -1.205 dB | miss for 16, 32 and 128QAM |
+| same | no tracker | `evm_notrk_16qam`, `_32qam`, `_64qam`, `_128qam` | +0.027, +0.029, +0.026, -0.016 dB | pass |
+| same | no ML | `evm_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | +0.008, -0.101, -0.045, -1.202 dB | miss for 32 and 128QAM |
 | Zero-linewidth BER against erfc theory (99.9% interval) | no cross | `erfc_nocross_16qam`, `_64qam` | 171 (115 to 197), 252 (177 to 276) | pass |
 | same | no tracker | `erfc_notrk_16qam`, `_64qam` | 146, 254 | pass |
-| same | no ML | `erfc_noml_16qam`, `_64qam` | 704 (115 to 197), 228 | miss for 16QAM |
+| same | no ML | `erfc_noml_16qam`, `_64qam` | 141 (115 to 197), 226 | pass |
 | 95% of 200 slips corrected within four pilot periods | no cross, no tracker, no ML | `slips_nocross_*`, `slips_notrk_*`, `slips_noml_*` | 100% in each, worst 31, 127 and 510 or 511 symbols | pass |
 | Noiseless constant phase within 1 LSB of the sample phase | no cross | `const_phase_nocross_16qam`, `_64qam` | worst 1 LSB | pass |
 | same | no tracker | `const_phase_notrk_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 1 LSB | pass |
@@ -226,6 +237,17 @@ whose units are unchanged since):
 | `lth_freq_tracker` | `LANES = 128`, lock sum formed once | 7,927 | 629.5 |
 | `lth_slip` | `LANES = 4`, NCO ramp registered from the cycle-44 NCO | 49,029 | 228.4 |
 
+The stage-1 term and its polar CORDIC changed after the runs above.
+Jobs `lane_stage1_term` and `lane_polar` of `make synth`, run on the old and
+then on the new RTL on the same loaded machine, gave 8,158 and 12,722 cells
+(worst slack 594.9 and 465.2 ps) for one `lth_stage1_term`, and 5,923 and
+8,091 cells (882.5 and 827.2 ps) for `lth_lane_polar`. The new term's worst
+path runs from the input into the first CORDIC stage. With two
+polarizations of 128 lanes this adds about 1.2 million cells, while the
+window sums keep their widths. The polar CORDIC row of the one-lane table,
+the `lth_stage1_term` row above, the `u_stage1` figures of the top and the
+`polar` layout below are of the old RTL.
+
 Layouts on ASAP7 at 480 MHz (2,083 ps), corners WC and BC, every net routed
 and no router DRC violation, as read by `scripts/pnr_check.py` from the flow's
 reports (`make pnr`). A per-lane chain is laid out as one lane between
@@ -266,7 +288,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 
 | Issue | Reason or best figure |
 | --- | --- |
-| The build without the ML stage misses the 1-LSB invariant, the EVM target for 16, 32 and 128QAM and the erfc check for 16QAM | `const_phase_noml_*` at `LANES = 128`: worst 538, 7, 10 and 12 LSB against the sample phase for 16, 32, 64 and 128QAM (rms against the applied angle 99.6, 2.8, 2.2 and 4.5 LSB). 16QAM loads the fourth-harmonic table, whose middle ring biases stage 1 alone; with the mean-to-variance table a run of the C++ model outside the make targets gave 8 LSB, but that table raised the stage-1 cycle-slip rate of the default build at N1 = 17. The other formats keep only the diagonal rings, so stage 1 sees the rounding of those few points, and its 10-bit term angle steps in 4 output LSBs. The same phase error costs output SNR at zero linewidth: `evm_noml_*` measured -0.497, -0.101, -0.046 and -1.205 dB against the 0.1 dB target, and `erfc_noml_16qam` 704 errors against the interval 115 to 197. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
+| The build without the ML stage misses the 1-LSB invariant and the EVM target for 32 and 128QAM | `const_phase_noml_*` at `LANES = 128`: worst 7, 6, 9 and 11 LSB against the sample phase for 16, 32, 64 and 128QAM (rms against the applied angle 1.66, 2.53, 2.01 and 4.12 LSB). In that test every format of that build now loads the mean-to-variance table of the cap, which weights only the diagonal rings, so stage 1 follows the rounding of those few points rather than that of the whole window. The arithmetic of stage 1 is no longer the limit: a bit-true Python model of stage 1 alone on the same kind of input stayed within 1.2 LSB (0.4 LSB rms) of the same estimator in real arithmetic, and missed the reference as often. `evm_noml_32qam` and `_128qam` measured -0.101 and -1.202 dB against the 0.1 dB target. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/cpr/tests/known_failures.txt` |
 | Four branches count as uncovered | two `if` arms of `lth_cordic_rotate.sv` that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return`. The saturating arm of the statistics counters in `lth_regs_stats.sv` needs a counter at 2**32 - 1, as `CNT_SAT` does. The clamp in `select_copies` of `lth_window_sum.sv` is not taken at any size that the coverage run simulates |
 | Full-size synthesis and the reduced builds (`make synth`) | the whole block at 128 lanes is several million cells and does not fit one Yosys run in this machine's memory, so the top is synthesized at `LANES = 4`, and the shared logic at full size block by block. `cpr_default_4` (+303.3 ps) and `cpr_no_ml_4` (+356.9 ps) finished. Each top job holds 2.3 to 3.5 GB in Yosys and takes 45 minutes to 1 hour 47 minutes on a loaded machine, and two at once passed 8 GB, so the jobs run one at a time beside the layouts. `cpr_no_cross_4` and `cpr_no_tracker_4` were running when this revision was committed and have no figures here, and the 128-lane stage-1 window sum has not been run |
