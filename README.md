@@ -108,12 +108,10 @@ The stage-1 term changed after that, to a 14-iteration polar CORDIC and a
 256-point table corrected to first order (see the architecture document). On
 the new RTL we ran `make lint`, `make elab` and `make formal`, every unit
 test and the model self-test, the top-level tests at `LANES = 16` and `4`,
-the `LANES = 128` top-level tests of the default build and of the builds
-without the ML stage and without the tracker, and the performance cases of
-those three builds. The rows of these targets give the new figures, and the
-performance rows of the build without cross slicing are still those of the
-earlier run. Coverage, the mutants, the gate-level checks, the layouts and
-`.ci/run` as a whole were not run again.
+and the `LANES = 128` top-level and performance tests of all four builds, each
+with its own target. The rows of these targets give the new figures.
+Coverage, the mutants, the gate-level checks, the layouts and `.ci/run` as a
+whole were not run again.
 
 | Check | Result |
 | --- | --- |
@@ -162,7 +160,7 @@ square formats are measured:
 
 | Target | Build | Tests | Measured | Verdict |
 | --- | --- | --- | --- | --- |
-| BER within 10% or 20 errors of the real-arithmetic model | no cross | `ber_nocross_16qam`, `_64qam` | 110 against 110, 142 against 145 | pass |
+| BER within 10% or 20 errors of the real-arithmetic model | no cross | `ber_nocross_16qam`, `_64qam` | 110 against 110, 144 against 145 | pass |
 | same | no tracker | `ber_notrk_16qam`, `_32qam`, `_64qam`, `_128qam` | 101/100, 249/240, 142/137, 383/385 | pass |
 | same, against the real-arithmetic receiver without stage 2 | no ML | `ber_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | 268/269, 536/532, 339/326, 1,763/1,768 | pass |
 | Output SNR from EVM within 0.1 dB, zero linewidth | no cross | `evm_nocross_16qam`, `_64qam` | +0.036, +0.021 dB | pass |
