@@ -635,10 +635,10 @@ turns the estimate toward whichever of them the window holds more of. On a
 noiseless constant phase this is worth up to about 500 LSB of ``out_phase``.
 The ratio table of the cap leaves that ring at 0. With phase noise the A4
 table stays, because the ratio table at ``N1 = 17`` has the cycle-slip problem
-above. For example, the model at 18.4 dB and zero linewidth made 48 spurious
-unwrap steps in 51 million symbols at ``N1 = 17`` with the ratio table and
-none with the A4 table, and none in 7.7 million with the ratio table at
-``N1 = 255``.
+above. For example, in 102 million symbols of the model at 18.4 dB and zero
+linewidth, stage 1 at ``N1 = 17`` made 106 spurious unwrap steps with the
+ratio table and 6 with the A4 table. The ratio table at ``N1 = 255`` made none
+in 7.7 million.
 
 **A4 rule.** Bin ``i`` has the centre radius
 ``r_i = (i + 0.5) * 2**RSHIFT / K_12`` in input LSBs. Its weight follows the
