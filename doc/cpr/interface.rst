@@ -628,10 +628,10 @@ an injected slip before a pilot saw it.
 In the build without the ML stage, 16QAM keeps the A4 table only on a link
 with phase noise, whose window follows the linewidth, and an Es/N0 below the
 cap. A link at zero linewidth and a noiseless input use the ratio table
-instead. There stage 1
-gives the final phase, and the A4 weight of the middle ring, whose points
-(3, 1) and (1, 3) have fourth harmonics on either side of the carrier's,
-turns the estimate toward whichever of them the window holds more of. On a
+instead. There stage 1 gives the final phase, and the A4 weight of the middle
+ring, whose points (3, 1) and (1, 3) have fourth harmonics on either side of
+the carrier's, turns the estimate toward whichever of them the window holds
+more of. On a
 noiseless constant phase this is worth up to about 500 LSB of ``out_phase``.
 The ratio table of the cap leaves that ring at 0. With phase noise the A4
 table stays, because the ratio table at ``N1 = 17`` has the cycle-slip problem
