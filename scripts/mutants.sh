@@ -90,8 +90,7 @@ MUTANTS_PROOF_TIMEOUT=${MUTANTS_PROOF_TIMEOUT:-1800}
 export MUTANTS_ROOT=$root
 
 if [ ! -f "$table" ]; then
-  echo "mutants: no table $table"
-  echo "mutants: 0 passed, 1 failed"
+  echo "mutants: no table $table, no mutant run"
   exit 1
 fi
 
@@ -109,16 +108,14 @@ if [ -f "$waivers" ]; then
     [ -z "$id" ] && continue
     case "$id" in \#*) continue ;; esac
     if [ -z "$reason" ]; then
-      echo "mutants: waiver of $id has no reason"
-      echo "mutants: 0 passed, 1 failed"
+      echo "mutants: waiver of $id has no reason, no mutant run"
       exit 1
     fi
     waived[$id]=$reason
   done <"$waivers"
 fi
 if [ "${#waived[@]}" -gt 2 ]; then
-  echo "mutants: ${#waived[@]} waivers, at most 2 are allowed"
-  echo "mutants: 0 passed, 1 failed"
+  echo "mutants: ${#waived[@]} waivers, at most 2 are allowed, no mutant run"
   exit 1
 fi
 
@@ -198,9 +195,11 @@ for k in "${!tests[@]}"; do
 done
 
 # Row verdicts
-passed=0
-failed=0
+killed=0
+survived=0
+unsettled=0
 blocking=0
+waived_rows=()
 results=$out/results.tsv
 printf 'id\tunit\tclass\tresult\tseconds\n' >"$results"
 for id in "${ids[@]}"; do
@@ -220,37 +219,51 @@ for id in "${ids[@]}"; do
   fi
   note=""
   if [ "$result" = killed ]; then
-    passed=$((passed + 1))
-  else
-    failed=$((failed + 1))
-    if [ "$result" = survived ] && [ -n "${waived[$id]:-}" ]; then
+    killed=$((killed + 1))
+  elif [ "$result" = survived ]; then
+    survived=$((survived + 1))
+    if [ -n "${waived[$id]:-}" ]; then
       note=" (waived: ${waived[$id]})"
+      waived_rows+=("$id")
     else
       blocking=$((blocking + 1))
     fi
+  else
+    unsettled=$((unsettled + 1))
+    blocking=$((blocking + 1))
   fi
   printf '%s %-8s %-8s %-30s %s, %ss%s\n' "$id" "${unit_of[$id]}" "${class_of[$id]}" \
     "${file_of[$id]}:${line_of[$id]}" "$result" "$seconds" "$note"
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "${unit_of[$id]}" "${class_of[$id]}" "$result" "$seconds" >>"$results"
 done
 
-# A waived survivor with a proof under dv/cpr/mutants/proofs stands only if the
-# proof passes
+# A waived survivor with a proof in the table's proofs folder stands only if
+# the proof passes
+proofs=$(dirname "$table")/proofs
+proved=0
 for id in "${!waived[@]}"; do
-  proof=dv/cpr/mutants/proofs/$id.sby
-  [ -f "$proof" ] || continue
+  [ -f "$proofs/$id.sby" ] || continue
   start=$(date +%s)
-  (cd dv/cpr/mutants/proofs && TMPDIR=${TMPDIR:-/tmp} timeout "$MUTANTS_PROOF_TIMEOUT" \
+  (cd "$proofs" && TMPDIR=${TMPDIR:-/tmp} timeout "$MUTANTS_PROOF_TIMEOUT" \
     sby -f -d "$out/proof_$id" "$id.sby") >"$out/proof_$id.log" 2>&1
   status=$(cut -d' ' -f1 "$out/proof_$id/status" 2>/dev/null)
   if [ "$status" = PASS ]; then
     echo "$id waiver proof passed, $(($(date +%s) - start))s"
+    [[ " ${waived_rows[*]} " == *" $id "* ]] && proved=$((proved + 1))
   else
     echo "$id waiver proof ${status:-did not run}, see $out/proof_$id.log"
     blocking=$((blocking + 1))
   fi
 done
 
+# The closing line must not read as a test runner's "N passed, N failed"
 echo "mutants: wall time $(($(date +%s) - began)) s on $jobs jobs"
-echo "mutants: $passed passed, $failed failed"
+summary="mutants: $killed killed, $survived survived (${#waived_rows[@]} waived"
+if [ "$proved" -eq "${#waived_rows[@]}" ]; then
+  summary+=" with a passing proof)"
+else
+  summary+=", $proved with a passing proof)"
+fi
+[ "$unsettled" -gt 0 ] && summary+=", $unsettled without a verdict"
+echo "$summary, $blocking unwaived"
 [ "$blocking" -eq 0 ]
