@@ -22,8 +22,11 @@ CHECKERS ?= $(addprefix $(REPO_DIR)/,$(shell cat $(CHECKERS_F) 2>/dev/null | gre
 EXTRA_SOURCES ?=
 TEST ?= regs
 SEED ?= 1
-# Coverage builds: extra Verilator options
+# Coverage builds: extra Verilator options, and the folder for the data of
+# each test run
 COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
+RUN_TIMEOUT ?= 600
 
 # Variants: LANES HAS_ML HAS_CROSS HAS_TRACKER
 params_l16 := 16 1 1 1
@@ -111,8 +114,9 @@ test:
 		log=$(LOG_DIR)/$$v.$$t.$$s.log; \
 		case " $$failed_builds " in *" $$v "*) echo "TEST $$t seed $$s: FAIL (build $$v)" > $$log; \
 			echo "$$v $$t $$s FAIL build"; continue;; esac; \
-		if timeout 600 $(BUILD_ROOT)/$$v/Vlth_tb_top +verilator+rand+reset+2 +verilator+seed+$$s \
-			+TEST=$$t +SEED=$$s > $$log 2>&1 && grep -q "^TEST $$t seed $$s: PASS" $$log; then \
+		if timeout $(RUN_TIMEOUT) $(BUILD_ROOT)/$$v/Vlth_tb_top +verilator+rand+reset+2 +verilator+seed+$$s \
+			+TEST=$$t +SEED=$$s $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/top_$${v}_$${t}_$${s}.dat) \
+			> $$log 2>&1 && grep -q "^TEST $$t seed $$s: PASS" $$log; then \
 			echo "$$v $$t $$s PASS"; \
 		else \
 			echo "$$v $$t $$s FAIL"; grep -m1 "^FAIL\|Error\|error" $$log | sed 's/^/  /'; \
