@@ -1,60 +1,11 @@
 #!/usr/bin/env python3
-"""Draws the mutant lines and writes them to the mutant table."""
+"""Draws the mutant lines of one block and adds them to its mutant table."""
 
 import argparse
 import re
 import subprocess
 import sys
 from pathlib import Path
-
-SEED = "louth-cpr-mutants-1"
-CONTROL_ROWS = 15
-DATAPATH_ROWS = 15
-UNIT_MINIMUM = 3
-
-UNITS = {
-    "ingress": ["rtl/cpr/lth_ingress.sv"],
-    "tracker": ["rtl/cpr/lth_freq_tracker.sv"],
-    "stage1": [
-        "rtl/cpr/lth_stage1.sv",
-        "rtl/cpr/lth_stage1_term.sv",
-        "rtl/cpr/lth_cordic_vector.sv",
-        "rtl/cpr/lth_cordic_stages.sv",
-        "rtl/cpr/lth_window_sum.sv",
-    ],
-    "unwrap": ["rtl/cpr/lth_unwrap.sv", "rtl/cpr/lth_unwrap_prefix.sv"],
-    "stage2": [
-        "rtl/cpr/lth_stage2.sv",
-        "rtl/cpr/lth_stage2_cfg.sv",
-        "rtl/cpr/lth_cordic_rotate.sv",
-        "rtl/cpr/lth_cordic_paired.sv",
-        "rtl/cpr/lth_slicer.sv",
-        "rtl/cpr/lth_slicer_thresholds.sv",
-    ],
-    "slip": ["rtl/cpr/lth_slip.sv", "rtl/cpr/lth_slip_scan.sv"],
-    "regs": ["rtl/cpr/lth_regs.sv", "rtl/cpr/lth_regs_stats.sv"],
-}
-
-# One quick, single-build, single-seed run of the unit's own testbench. The
-# unit Makefiles take their variant lists from the command line.
-TESTS = {
-    "rtl/cpr/lth_ingress.sv": "make -C dv/cpr/tb run VARIANT=l4 TEST=gaps SEED=1",
-    "rtl/cpr/lth_freq_tracker.sv": "make -C dv/cpr/unit/tracker test CONFIGS=l8",
-    "rtl/cpr/lth_window_sum.sv": "make -C dv/cpr/unit/window_sum test SETS=8:18:26:20000",
-    "rtl/cpr/lth_unwrap.sv": "make -C dv/cpr/unit/unwrap test LANE_COUNTS=8 SEEDS=1",
-    "rtl/cpr/lth_unwrap_prefix.sv": "make -C dv/cpr/unit/unwrap test LANE_COUNTS=8 SEEDS=1",
-    "rtl/cpr/lth_slicer.sv": "make -C dv/cpr/unit/stage2 test VARIANTS=slicer",
-    "rtl/cpr/lth_slicer_thresholds.sv": "make -C dv/cpr/unit/stage2 test VARIANTS=slicer",
-    "rtl/cpr/lth_slip.sv": "make -C dv/cpr/unit/slip test VARIANTS=lanes8_cross1 RUNS=lanes8_cross1:1",
-    "rtl/cpr/lth_slip_scan.sv": "make -C dv/cpr/unit/slip test VARIANTS=lanes8_cross1 RUNS=lanes8_cross1:1",
-}
-UNIT_TESTS = {
-    "stage1": "make -C dv/cpr/unit/stage1 test SETS=4:4000",
-    "stage2": "make -C dv/cpr/unit/stage2 test VARIANTS=lanes4",
-    "regs": "make -C dv/cpr/unit/regs test VARIANTS=default",
-}
-# A mark fault in the ingress only shows once a commit is in flight
-INGRESS_MARK_TEST = "make -C dv/cpr/tb run VARIANT=l4 TEST=commit SEED=1"
 
 # Fault operators, in the order they are tried on a line
 OPERATORS = [
@@ -127,40 +78,14 @@ def is_control(text):
     return False
 
 
-def strip_comments(lines):
-    """Returns each line with comments blanked out."""
-    out = []
-    in_block = False
-    for line in lines:
-        text = ""
-        i = 0
-        while i < len(line):
-            if in_block:
-                end = line.find("*/", i)
-                if end < 0:
-                    i = len(line)
-                else:
-                    in_block = False
-                    text += " " * (end + 2 - i)
-                    i = end + 2
-                continue
-            if line.startswith("//", i):
-                break
-            if line.startswith("/*", i):
-                in_block = True
-                text += "  "
-                i += 2
-                continue
-            if line[i] == '"':
-                end = line.find('"', i + 1)
-                end = len(line) if end < 0 else end + 1
-                text += " " * (end - i)
-                i = end
-                continue
-            text += line[i]
-            i += 1
-        out.append(text.rstrip())
-    return out
+def strip_comments(text):
+    """Returns each line with comments and strings blanked out."""
+
+    def blank(match):
+        return re.sub(r"[^\n]", " ", match.group())
+
+    text = re.sub(r'/\*.*?(\*/|$(?![\s\S]))|//[^\n]*|"[^"\n]*("|$)', blank, text, flags=re.S | re.M)
+    return [line.rstrip() for line in text.split("\n")]
 
 
 def operators_on(code):
@@ -231,15 +156,15 @@ def mutate(code, line):
     return None
 
 
-def candidates(root):
+def candidates(units):
     """Yields one table row, without id and test, for every mutable statement line."""
-    for unit, files in UNITS.items():
+    for unit, files in units.items():
         for name in files:
-            path = root / name
+            path = Path(name)
             if not path.exists():
                 continue
             raw = path.read_text().splitlines()
-            code_lines = strip_comments(raw)
+            code_lines = strip_comments(path.read_text())
             in_header = False
             in_struct = False
             in_params = False
@@ -348,29 +273,38 @@ def candidates(root):
                 }
 
 
-# A line inside a build-option branch is only built with that option off
-OPTION_TESTS = {
-    ("tracker", "HAS_TRACKER=0"): "make -C dv/cpr/unit/tracker test CONFIGS=l8_no_tracker",
-    ("stage2", "HAS_ML=0"): "make -C dv/cpr/unit/stage2 test VARIANTS=no_ml",
-    ("stage2", "HAS_CROSS=0"): "make -C dv/cpr/unit/stage2 test VARIANTS=slicer_square",
-}
+def read_draw(path):
+    """The block's draw file: seed, row counts, units with their files, tests."""
+    setup = {"units": {}, "option": {}, "word": [], "file": {}, "unit_test": {}}
+    for line in Path(path).read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        key = fields[0]
+        if key == "seed":
+            setup["seed"] = fields[1]
+        elif key == "rows":
+            setup["control"], setup["datapath"], setup["minimum"] = map(int, fields[1:4])
+        elif key == "unit":
+            setup["units"][fields[1]] = fields[2:]
+        elif key == "option":
+            setup["option"][(fields[1], fields[2])] = " ".join(fields[3:])
+        elif key == "word":
+            setup["word"].append((fields[1], fields[2], " ".join(fields[3:])))
+        elif key in ("file", "unit_test"):
+            setup[key][fields[1]] = " ".join(fields[2:])
+        else:
+            raise ValueError(f"{path}: unknown line {line}")
+    return setup
 
 
-def test_for(row):
-    if row.get("build", "").endswith("=0"):
-        return OPTION_TESTS[(row["unit"], row["build"])]
-    if row["file"] == "rtl/cpr/lth_ingress.sv" and "mark" in row["old"]:
-        return INGRESS_MARK_TEST
-    return TESTS.get(row["file"]) or UNIT_TESTS[row["unit"]]
-
-
-def shuffled(keys, seed):
-    """Orders the candidate keys with shuf and the committed seed."""
-    command = f"shuf --random-source=<(yes {seed})"
-    result = subprocess.run(
-        ["bash", "-c", command], input="\n".join(keys) + "\n", capture_output=True, text=True, check=True
-    )
-    return [key for key in result.stdout.splitlines() if key]
+def test_for(setup, row):
+    if row["build"].endswith("=0"):
+        return setup["option"][(row["unit"], row["build"])]
+    for name, word, test in setup["word"]:
+        if row["file"] == name and word in row["old"]:
+            return test
+    return setup["file"].get(row["file"]) or setup["unit_test"][row["unit"]]
 
 
 HEADER = """\
@@ -384,40 +318,20 @@ HEADER = """\
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 
 
-def read_table(path):
-    rows = []
-    if not path.exists():
-        return rows
-    for line in path.read_text().splitlines():
-        if not line or line.startswith("#") or line.startswith("id\t"):
-            continue
-        rows.append(dict(zip(COLUMNS, line.split("\t"))))
-    return rows
-
-
-def write_table(path, rows):
-    path.parent.mkdir(parents=True, exist_ok=True)
-    with path.open("w") as out:
-        out.write(HEADER)
-        out.write("\t".join(COLUMNS) + "\n")
-        for row in rows:
-            out.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--root", default=".", help="repository to draw from")
-    parser.add_argument("--table", default="dv/cpr/mutants/mutants.tsv")
-    parser.add_argument("--seed", default=SEED)
+    parser.add_argument("--block", default="cpr", help="block whose dv/BLOCK/mutants/draw.txt is used")
+    parser.add_argument("--table", help="table to add to, dv/BLOCK/mutants/mutants.tsv by default")
+    parser.add_argument("--seed", help="seed of the shuffle, the draw file's by default")
     parser.add_argument("--unit", help="add rows of this unit only")
     parser.add_argument("--control", type=int, help="control rows to add")
     parser.add_argument("--datapath", type=int, help="datapath rows to add")
     parser.add_argument("--list", action="store_true", help="print every candidate and stop")
     args = parser.parse_args()
 
-    root = Path(args.root)
-    table = Path(args.table)
-    pool = list(candidates(root))
+    setup = read_draw(f"dv/{args.block}/mutants/draw.txt")
+    table = Path(args.table or f"dv/{args.block}/mutants/mutants.tsv")
+    pool = list(candidates(setup["units"]))
     if args.list:
         for row in pool:
             print(f"{row['unit']}\t{row['file']}:{row['line']}\t{row['class']}\t{row['old']}\t{row['new']}")
@@ -425,16 +339,20 @@ def main():
 
     # Keys are sorted first so that the draw depends only on the candidates
     by_key = {f"{row['file']}:{row['line']}:{row['old']}": row for row in pool}
-    order = [by_key[key] for key in shuffled(sorted(by_key), args.seed)]
+    shuffle = subprocess.run(["bash", "-c", f"shuf --random-source=<(yes {args.seed or setup['seed']})"],
+                             input="".join(key + "\n" for key in sorted(by_key)),
+                             capture_output=True, text=True, check=True)
+    order = [by_key[key] for key in shuffle.stdout.splitlines() if key]
 
-    existing = read_table(table)
+    existing = []
+    if table.exists():
+        existing = [dict(zip(COLUMNS, line.split("\t"))) for line in table.read_text().splitlines()
+                    if line and not line.startswith("#") and not line.startswith("id\t")]
     if existing and (args.control is None or args.datapath is None):
         print(f"mutants_draw: {table} exists, give --control and --datapath to add rows", file=sys.stderr)
         return 1
-    if args.control is None:
-        args.control = CONTROL_ROWS
-    if args.datapath is None:
-        args.datapath = DATAPATH_ROWS
+    want = {"control": setup["control"] if args.control is None else args.control,
+            "datapath": setup["datapath"] if args.datapath is None else args.datapath}
     taken = {(row["file"], row["old"]) for row in existing}
     order = [row for row in order if (row["file"], row["old"]) not in taken]
     if args.unit:
@@ -442,12 +360,11 @@ def main():
 
     # A first draw gives every unit its minimum, then fills both classes in
     # shuffled order. A later draw adds the requested rows to the table.
-    want = {"control": args.control, "datapath": args.datapath}
     picked = []
     if not existing and not args.unit:
-        for unit in UNITS:
+        for unit in setup["units"]:
             for row in [row for row in order if row["unit"] == unit]:
-                if sum(1 for p in picked if p["unit"] == unit) >= UNIT_MINIMUM:
+                if sum(1 for p in picked if p["unit"] == unit) >= setup["minimum"]:
                     break
                 if want[row["class"]] > 0:
                     picked.append(row)
@@ -462,12 +379,16 @@ def main():
         return 1
 
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
-    picked.sort(key=lambda r: (list(UNITS).index(r["unit"]), r["file"], r["line"]))
+    picked.sort(key=lambda r: (list(setup["units"]).index(r["unit"]), r["file"], r["line"]))
     for row in picked:
         row["id"] = f"m{next_id:02d}"
-        row["test"] = test_for(row)
+        row["test"] = test_for(setup, row)
         next_id += 1
-    write_table(table, existing + picked)
+    table.parent.mkdir(parents=True, exist_ok=True)
+    with table.open("w") as out:
+        out.write(HEADER + "\t".join(COLUMNS) + "\n")
+        for row in existing + picked:
+            out.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
     print(f"mutants_draw: {len(picked)} rows added to {table}, {len(existing) + len(picked)} in all")
     return 0
 
