@@ -18,7 +18,7 @@ params_no_tracker := HAS_TRACKER=0
 # and every generate branch that depends on the build options is still read.
 ELAB_LANES ?= 16
 
-.PHONY: all ci lint elab test coverage synth synth-lane formal mutants pnr gate clean \
+.PHONY: all ci lint elab test coverage synth synth-flat synth-lane formal mutants pnr gate clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(FORMAL_PROOFS))
 
 all: ci
@@ -70,8 +70,14 @@ formal:
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	$(MAKE) -C dv/cpr/formal/$* formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal_$*
 
+# Build options of the full-size run, such as HAS_ML=0
+SYNTH_PARAMS ?=
+
 synth:
-	scripts/synth.sh $(BUILD_DIR)/synth
+	scripts/synth.sh $(BUILD_DIR)/synth $(SYNTH_PARAMS)
+
+synth-flat:
+	scripts/synth_flat.sh $(BUILD_DIR)/synth_flat
 
 synth-lane:
 	scripts/synth_lane.sh $(BUILD_DIR)/synth_lane

@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
-# Synthesis and slow-corner timing of the jobs in syn/synth_jobs.txt (ASAP7, 480 MHz)
+# Flat synthesis and slow-corner timing of the jobs in syn/synth_jobs.txt (ASAP7, 480 MHz)
 set -euo pipefail
 
-out=$(realpath -m "${1:-build/synth}")
+out=$(realpath -m "${1:-build/synth_flat}")
 shift || true
 repo=$(pwd)
 selected=("$@")

@@ -1,0 +1,46 @@
+# One module of the merged design mapped to ASAP7 cells, run by yosys -c
+#
+# The steps are those of the gate flow (scripts/gate_synth.tcl). The file
+# holds every child as a black box, so the module's own logic is all that is
+# mapped.
+yosys -import
+
+set module $::env(SYNTH_MODULE)
+set netlist $::env(SYNTH_NETLIST)
+set lib_args {}
+foreach lib $::env(SYNTH_LIBS) {
+  lappend lib_args -liberty $lib
+}
+set dont_use_args {}
+foreach cell $::env(SYNTH_DONT_USE) {
+  lappend dont_use_args -dont_use $cell
+}
+
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty -overwrite -setattr liberty_cell -lib $lib
+}
+read_rtlil $::env(SYNTH_DESIGN)
+hierarchy -check -top $module
+setattr -unset init
+synth -top $module -run :fine -noabc -booth
+
+# Cells
+opt -fast -full
+memory_map
+opt -full
+techmap
+opt -fast
+techmap -map $::env(SYNTH_LATCH_MAP)
+dfflibmap {*}$lib_args {*}$dont_use_args
+opt
+setundef -zero
+abc -D $::env(SYNTH_PERIOD) {*}$lib_args {*}$dont_use_args
+opt_clean -purge
+setundef -zero
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+insbuf -buf BUFx2_ASAP7_75t_R A Y
+check -assert -mapped $module
+tee -q -o $netlist.json stat -json $module
+write_verilog -noattr -noexpr -nohex -nodec $netlist
