@@ -137,7 +137,6 @@ def analyse(setup, merged):
     rtl_list = setup["rtl"][0]
     with open(os.path.join(ROOT, rtl_list)) as handle:
         files = [line.strip() for line in handle if line.strip() and not line.startswith("#")]
-    rtl_dir = os.path.dirname(rtl_list) + "/"
 
     # Points of one source construct are summed over instances and builds
     code = {}
@@ -149,7 +148,7 @@ def analyse(setup, merged):
             bins[name] = bins.get(name, 0) + count
             continue
         path = relative(fields["f"])
-        if not path.startswith(rtl_dir) or path.startswith(rtl_dir + "checkers/"):
+        if not path.startswith("rtl/") or "/checkers/" in path:
             continue
         if kind not in ("line", "branch"):
             errors.append(f"{path}: point of unknown type {kind}")
@@ -202,7 +201,7 @@ def analyse(setup, merged):
         log_line(f"{path:32} {percent(hit_lines, all_lines):>16} {percent(hit_branches, all_branches):>16}")
     log_line(f"{'overall':32} {percent(*total_lines):>16} {percent(*total_branches):>16}")
     if total_lines[1] == 0 or total_branches[1] == 0:
-        errors.append(f"no line or branch points of {rtl_dir} in the merged data")
+        errors.append("no line or branch points of rtl/ in the merged data")
     else:
         if 100.0 * total_lines[0] / total_lines[1] < TARGET:
             errors.append(f"line coverage below {TARGET:.0f}%")
