@@ -30,8 +30,15 @@ datapath. The class is a name heuristic, and it is written into the table so
 that it can be read and argued with.
 
 The candidates are sorted and then shuffled once with ``shuf``, fed by the
-seed committed in the script. The draw walks the shuffled list, first taking
-three lines of every unit and then filling 15 control and 15 datapath lines.
+seed committed in ``dv/cpr/mutants/draw.txt``. The draw walks the shuffled
+list, first taking three lines of every unit and then filling 15 control and
+15 datapath lines.
+
+The draw file holds everything that belongs to the phase recovery: the seed,
+the row counts and the unit minimum, the units with their files, and the test
+of each file, unit and build option. Another block keeps its own file in
+``dv/<block>/mutants/draw.txt`` and draws into its own table with
+``scripts/mutants_draw.py --block <block>``, which leaves our rows alone.
 
 The fault of a line is fixed by the line alone. We take the first operator of
 this list that occurs on the line outside an index, or inside an index when
@@ -77,7 +84,7 @@ Tests
 -----
 
 Every row names one quick run of its unit's own testbench, with one build and
-one seed. The unit Makefiles take their variant lists from the command line,
+one seed, as the draw file assigns it. The unit Makefiles take their variant lists from the command line,
 so ``make test`` in the unit folder is unchanged. The ingress has no unit
 testbench, and its rows run one top-level test at ``LANES = 4``. A line in the
 branch that a build option turns off is only built without that option, so
@@ -136,30 +143,34 @@ the mutants run beside the test suites, one row for every four cores
      - Counted as
    * - killed
      - the test built, ran and failed, including by a testbench watchdog
-     - passed
+     - killed
    * - survived
      - the test passed with the fault in place
-     - failed
+     - survived, and unwaived unless waived
    * - no build
      - Verilator or the C++ compiler rejected the copy
-     - failed, row to be removed
+     - without a verdict and unwaived, row to be removed
    * - gone
      - the old text is no longer in the file
-     - failed, row to be removed
+     - without a verdict and unwaived, row to be removed
    * - timeout
      - the wall-clock limit (``MUTANTS_TIMEOUT``, 600 s) ran out
-     - failed
+     - without a verdict and unwaived
    * - not run
      - the unmutated test fails
-     - failed
+     - without a verdict and unwaived
 
-The closing line is ``mutants: N passed, N failed``, and the script exits
-non-zero unless every enabled row is killed or is a waived survivor.
+The closing line counts the rows, for example
+``mutants: 29 killed, 1 survived (1 waived with a passing proof), 0 unwaived``.
+It adds the rows without a verdict when there are any. A waiver proof that
+does not pass counts as one more unwaived row. The script exits non-zero
+unless the unwaived count is zero. The line is worded so that it is never
+read as a test runner's ``N passed, N failed``.
 
 A survivor gets a new or stronger test in its unit testbench, or it is shown
 equivalent and waived. At most two rows may be waived, each in
 ``dv/cpr/mutants/waivers.txt`` with its reason. A waived row may carry a proof in
-``dv/cpr/mutants/proofs/<id>.sby``. The script runs every such proof after the
+``proofs/<id>.sby`` beside the table. The script runs every such proof after the
 rows, and a proof that does not pass fails the run, so the waiver holds only
 while its proof does.
 
