@@ -227,33 +227,40 @@ and ``128``) run the two together from ``W = 0`` against an offset of
 Synthesis and timing
 --------------------
 
-``make synth`` maps the RTL onto ASAP7 cells with Yosys (slang front end,
-through the synthesis step of the OpenROAD flow) and times every netlist in
-OpenSTA with the slow-corner NLDM libraries at 2,083 ps. The constraint file
+``make synth`` maps the RTL onto ASAP7 cells with Yosys (slang front end, and
+the libraries and excluded cells that the OpenROAD flow lists for the
+platform) and times every netlist in OpenSTA with the slow-corner NLDM
+libraries at 2,083 ps. The constraint file
 ``syn/constraint.sdc`` gives every port a maximum delay of 20% and a minimum
 delay of 5% of the period. The reset is not timed there, because it reaches
 the flops as one unbuffered net until the reset tree is built in layout.
 
-The whole block at 128 lanes is several million cells, which a single Yosys
-run cannot hold within 8 GB, so the jobs of ``syn/synth_jobs.txt``
-split it as follows:
+The whole block at 128 lanes is several million cells, more than one Yosys
+run can hold in this machine's memory, so no run ever holds it flat. Yosys
+first elaborates ``lth_cpr`` with every instance kept as a module, and
+``scripts/synth_modules.py`` merges the instances whose bodies are equal.
+That leaves 40 distinct modules. For example, one polar CORDIC serves all 256
+stage-1 lanes, and one window sum serves the four sums of each stage. Each
+distinct module is mapped on its own with the gate flow's steps
+(``scripts/synth_module.tcl``), and its children stay black boxes.
 
-- Lane blocks: one lane of each per-lane chain at full width between
-  registers (the CORDICs, the stage-1 term, the slicer and the
-  normalization).
-- The slip corrector at ``LANES = 4`` on its own, for its lane logic and the
-  phase-error term of lane 0.
-- Shared blocks at 128 lanes: the unwrapper with its prefix, the frequency
-  tracker, the registers, the pilot vote and both window sums.
-- ``lth_cpr`` at ``LANES = 4`` in each of the four shipped builds, with its
-  units kept as modules, which gives cells and worst slack per unit and times
-  the paths between units.
+OpenSTA then times the modules from the leaves up. A leaf is timed alone with
+``syn/constraint.sdc``. A parent is timed with each child replaced by the
+model that ``write_timing_model`` extracted from the child's own run, and it
+writes its own model in turn. The last run times ``lth_cpr`` with its seven
+unit models, so the paths between units are timed at full width. The cell
+count of the whole design is the sum over the distinct modules of their own
+cells times their instance count.
 
-The delay lines stay flops at these sizes, so the flow's memory limit is
-raised to 16,384 bits. Logic that grows with the lane index, such as the
-``i*W`` ramps of stage 1, stage 2 and the slip corrector, is timed at lane 3
-only, and nets whose fan-out grows with ``LANES`` are seen at their 4-lane
-load. The netlists are neither buffered nor placed, which is left to layout.
-A 128-lane slip corrector with all but two lanes tied off was tried as a lane
-slice, but Yosys does not prune the idle lanes before technology mapping and
-ran out of memory.
+The split has a price. Yosys cannot push constants or unused outputs across
+a module boundary, so the count can come out above a flat run's. A
+model holds the child's arcs for the slews and loads of its own run. A module
+timed alone also gets the 20% port budgets of the constraint file, which its
+parent's run replaces with the real paths. Delay lines are mapped to flops,
+and the netlists are neither buffered nor placed, which is left to layout.
+
+``make synth-flat`` keeps the older flat runs of ``lth_cpr`` at
+``LANES = 4`` in each of the four shipped builds (``syn/synth_jobs.txt``),
+with the units kept as modules and everything below them flattened. The delay
+lines stay flops there too, so the flow's memory limit is raised to 16,384
+bits.
