@@ -53,6 +53,10 @@ if [ -z "$SYNTH_LIBS" ]; then
 fi
 export SYNTH_PERIOD=2083 SYNTH_SDC=$PWD/syn/constraint.sdc SYNTH_OUT=$out
 export SYNTH_LATCH_MAP=$FLOW_HOME/platforms/asap7/yoSys/cells_latch_R.v
+export SYNTH_ABC_SCRIPT=$FLOW_HOME/scripts/abc_speed.script
+export SYNTH_DRIVER_CELL SYNTH_LOAD
+SYNTH_DRIVER_CELL=$(flow ABC_DRIVER_CELL)
+SYNTH_LOAD=$(flow ABC_LOAD_IN_FF)
 
 # Elaboration with every instance kept as a module, then one module per
 # distinct body
@@ -69,12 +73,14 @@ rm -rf "$out/rtlil"
 python3 scripts/synth_modules.py "$out/elab.il" "$out/rtlil" "$out/modules.tsv"
 rm -f "$out/elab.il"
 
-# Synthesis, larger bodies first. A netlist is reused only when the module's
-# text and the mapping script are both unchanged.
+# Synthesis, larger bodies first. The two largest run alone, because at 128
+# lanes they take 4 to 5 GB each. A netlist is reused only when the module's text
+# and the mapping script are both unchanged.
 script_digest=$(sha1sum scripts/synth_module.tcl | cut -c1-16)
 sort -t$'\t' -k5,5nr "$out/modules.tsv" |
-  awk -F'\t' -v s="$script_digest" '{printf "%s\t%s-%s\n", $1, $6, s}' |
-  tr '\t\n' '\0\0' | xargs -0 -n 2 -P "$jobs" nice -n 10 "$0" --module
+  awk -F'\t' -v s="$script_digest" '{printf "%s\t%s-%s\n", $1, $6, s}' >"$out/order.txt"
+head -n 2 "$out/order.txt" | tr '\t\n' '\0\0' | xargs -0 -n 2 nice -n 10 "$0" --module
+tail -n +3 "$out/order.txt" | tr '\t\n' '\0\0' | xargs -0 -n 2 -P "$jobs" nice -n 10 "$0" --module
 
 # Timing from the leaves up, each module with its children's models
 printf "%-24s %9s %10s %12s %10s %9s  %s\n" module instances cells all_cells slack_ps tns_ps first_instance >"$summary"

@@ -30,11 +30,19 @@ memory_map
 opt -full
 techmap
 opt -fast
+yosys rename -wire
 techmap -map $::env(SYNTH_LATCH_MAP)
 dfflibmap {*}$lib_args {*}$dont_use_args
 opt
 setundef -zero
-abc -D $::env(SYNTH_PERIOD) {*}$lib_args {*}$dont_use_args
+# The flow's speed script, with its driving cell and load, buffers and sizes
+# as it maps. Without that a valid or select that reaches every lane of a
+# 128-lane module is driven by one small cell, and the timing means nothing.
+set constr [open $netlist.constr w]
+puts $constr "set_driving_cell $::env(SYNTH_DRIVER_CELL)"
+puts $constr "set_load $::env(SYNTH_LOAD)"
+close $constr
+abc -script $::env(SYNTH_ABC_SCRIPT) -constr $netlist.constr -D $::env(SYNTH_PERIOD) {*}$lib_args {*}$dont_use_args
 opt_clean -purge
 setundef -zero
 splitnets
