@@ -112,9 +112,10 @@ Step                                                   Cycles Total
 ====================================================== ====== =====
 Input register                                         1      1
 NCO ramp ``base + i*W`` (beside the CORDIC)            (1)
-Polar CORDIC, fold and 12 iterations                   6      7
-NCO subtraction and x4                                 1      8
-Radius index, weight select, term table, products      3      11
+Polar CORDIC, fold and 14 iterations                   7      8
+NCO subtraction, table, radius index, weight select    1      9
+First-order table correction                           1      10
+Weight products                                        1      11
 Carry-save prefix, resolving add with running base     3      14
 Beat hold, window select and subtract                  1      15
 Joint sum and normalization                            2      17
@@ -138,6 +139,21 @@ Output register                                        1      52
 
 Totals from cycle 15 on are counted from beat ``n+1``, and from 35 on from beat
 ``n+2``.
+
+Stage-1 term
+------------
+
+The term angle has to resolve a fraction of an output LSB, because a
+build without the ML stage takes its phase from stage 1 alone. The top 8
+bits of the fourth-harmonic angle pick a point of a 256-point table of
+amplitude 4095, and the remaining 14 bits, scaled to radians, turn that point
+to first order. The turn costs two 13 x 12-bit products in a cycle that used to
+hold only a register, and it leaves at most 0.19 output LSB of angle error,
+so the table is a quarter the length of the old 1,024-point one. The polar
+CORDIC runs 14 iterations with 8 guard bits, which takes one more stage, and
+we moved the NCO subtraction into the table cycle to keep the term at
+cycle 11. The weight product is rounded by two bits, so the term stays at 18
+bits and the window sums keep their widths.
 
 Unit interfaces
 ---------------
