@@ -84,10 +84,11 @@ be on the path.
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the four shipped builds at `LANES = 128`, with the checkers bound; waivers in `rtl/cpr/lint/waivers.vlt` and the Makefile carry their reasons |
 | `make elab` | Yosys elaboration of the four builds at `LANES = 16`, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | Model self-test, unit testbenches, and the top-level and performance tests at `LANES = 16`, `4` and `128` in all four builds; the top-level and performance tests of a build share one binary, and the `LANES = 128` builds verilate each per-lane block once (`dv/cpr/tb/hier.vlt`) |
-| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover groups, merged over the unit tests and the top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, exclusions in `dv/cpr/coverage/exclusions.txt`) |
+| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover groups, merged over the unit tests and the top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, suites in `dv/cpr/coverage/suites.txt`, exclusions in `dv/cpr/coverage/exclusions.txt`) |
 | `make formal` | The SymbiYosys proofs of `doc/cpr/formal.rst`, every proof and task side by side |
-| `make mutants` | The 30 planted faults of `dv/cpr/mutants/mutants.tsv` against their tests, and the proof behind the one waived row |
-| `make synth` | Synthesis on ASAP7 and timing at the slow corner, 480 MHz, of the jobs in `syn/synth_jobs.txt` (not in CI; two of the four top-level jobs have finished, see known issues) |
+| `make mutants` | The 30 planted faults of `dv/cpr/mutants/mutants.tsv` against their tests, and the proof behind the one waived row. The closing line counts killed, survived and waived rows |
+| `make synth` | Synthesis of `lth_cpr` at `LANES = 128` on ASAP7, one run for each distinct module, and timing at the slow corner, 480 MHz, from the leaves up to the top with each module's children replaced by their extracted timing models (not in CI; `SYNTH_PARAMS=HAS_ML=0` and so on select a reduced build) |
+| `make synth-flat` | Flat synthesis and timing of `lth_cpr` at `LANES = 4` in the four builds, jobs in `syn/synth_jobs.txt` (not in CI) |
 | `make synth-lane` | One-lane synthesis and timing of the datapath blocks (not in CI) |
 | `make pnr` | Layout of the units with the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, checked by `scripts/pnr_check.py` (not in CI; see the layout table and the known issues) |
 | `make gate` | Flattened ASAP7 netlist of the default build at `LANES = 4`, a check of each flop type's liberty function against the platform's model, the top-level test `mods` on the netlist in Verilator, and a reset check from X in Icarus with the platform's cell models (not in CI; about an hour, most of it synthesis) |
