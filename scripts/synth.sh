@@ -53,7 +53,8 @@ if [ -z "$SYNTH_LIBS" ]; then
 fi
 export SYNTH_PERIOD=2083 SYNTH_SDC=$PWD/syn/constraint.sdc SYNTH_OUT=$out
 export SYNTH_LATCH_MAP=$FLOW_HOME/platforms/asap7/yoSys/cells_latch_R.v
-export SYNTH_ABC_SCRIPT=$FLOW_HOME/scripts/abc_speed.script
+export SYNTH_ABC_SCRIPT=""
+speed_script=$FLOW_HOME/scripts/abc_speed.script
 export SYNTH_DRIVER_CELL SYNTH_LOAD
 SYNTH_DRIVER_CELL=$(flow ABC_DRIVER_CELL)
 SYNTH_LOAD=$(flow ABC_LOAD_IN_FF)
@@ -82,12 +83,29 @@ sort -t$'\t' -k5,5nr "$out/modules.tsv" |
 head -n 2 "$out/order.txt" | tr '\t\n' '\0\0' | xargs -0 -n 2 nice -n 10 "$0" --module
 tail -n +3 "$out/order.txt" | tr '\t\n' '\0\0' | xargs -0 -n 2 -P "$jobs" nice -n 10 "$0" --module
 
-# Timing from the leaves up, each module with its children's models
-printf "%-24s %9s %10s %12s %10s %9s  %s\n" module instances cells all_cells slack_ps tns_ps first_instance >"$summary"
+# Timing from the leaves up, each module with its children's models. A
+# module that misses timing is mapped again with the flow's speed script.
+time_module() {
+  cells=""
+  slack=""
+  tns=""
+  rm -f "$work/sta.log" "$work/model.lib"
+  if [ -s "$work/netlist.v" ] && SYNTH_MODULE=$module SYNTH_MODELS=$models SYNTH_NETLIST=$work/netlist.v \
+      SYNTH_MODEL=$work/model.lib /usr/bin/time -v -o "$work/sta.time" sta -no_init -exit scripts/synth_module_sta.tcl \
+      </dev/null >"$work/sta.log" 2>&1; then
+    cells=$(grep -o '"num_cells": *[0-9]*' "$work/netlist.v.json" | head -n 1 | grep -o '[0-9]*$' || true)
+    slack=$(awk '/^worst slack max/ {print $NF}' "$work/sta.log")
+    tns=$(awk '/^tns max/ {print $NF}' "$work/sta.log")
+  fi
+}
+
+printf "%-24s %9s %10s %12s %10s %9s %-8s %s\n" module instances cells all_cells slack_ps tns_ps mapping \
+  first_instance >"$summary"
 failed=0
 total=0
 peak_kb=0
 while IFS=$'\t' read -r module instances children path lines digest; do
+  digest=$digest-$script_digest
   work=$out/modules/$module
   models=""
   own=0
@@ -97,15 +115,12 @@ while IFS=$'\t' read -r module instances children path lines digest; do
       own=$((own - ${entry##*:}))
     done
   fi
-  cells=""
-  slack=""
-  tns=""
-  if [ -s "$work/netlist.v" ] && SYNTH_MODULE=$module SYNTH_MODELS=$models SYNTH_NETLIST=$work/netlist.v \
-      SYNTH_MODEL=$work/model.lib /usr/bin/time -v -o "$work/sta.time" sta -no_init -exit scripts/synth_module_sta.tcl \
-      </dev/null >"$work/sta.log" 2>&1; then
-    cells=$(grep -o '"num_cells": *[0-9]*' "$work/netlist.v.json" | head -n 1 | grep -o '[0-9]*$' || true)
-    slack=$(awk '/^worst slack max/ {print $NF}' "$work/sta.log")
-    tns=$(awk '/^tns max/ {print $NF}' "$work/sta.log")
+  time_module
+  mapping=default
+  if [[ "$slack" == -* ]]; then
+    SYNTH_ABC_SCRIPT=$speed_script nice -n 10 "$0" --module "$module" "$digest-speed" </dev/null
+    mapping=speed
+    time_module
   fi
   for time_file in "$work"/*.time; do
     kb=$(awk '/Maximum resident set size/ {print $NF}' "$time_file" 2>/dev/null || true)
@@ -113,14 +128,15 @@ while IFS=$'\t' read -r module instances children path lines digest; do
   done
   if ! [[ "$cells" =~ ^[0-9]+$ && "$slack" =~ ^-?[0-9]+(\.[0-9]+)?$ && "$tns" =~ ^-?[0-9]+(\.[0-9]+)?$ ]] ||
       [ ! -s "$work/model.lib" ]; then
-    printf "%-24s %9s %10s %12s %10s %9s  %s\n" "$module" "$instances" FAILED - - - "$path" >>"$summary"
+    printf "%-24s %9s %10s %12s %10s %9s %-8s %s\n" "$module" "$instances" FAILED - - - "$mapping" "$path" \
+      >>"$summary"
     failed=1
     continue
   fi
   own=$((own + cells))
   total=$((total + own * instances))
-  printf "%-24s %9d %10d %12d %10s %9s  %s\n" "$module" "$instances" "$own" $((own * instances)) "$slack" "$tns" \
-    "$path" >>"$summary"
+  printf "%-24s %9d %10d %12d %10s %9s %-8s %s\n" "$module" "$instances" "$own" $((own * instances)) "$slack" \
+    "$tns" "$mapping" "$path" >>"$summary"
   [[ "$slack" == -* ]] && failed=1
 done <"$out/modules.tsv"
 

@@ -35,14 +35,20 @@ techmap -map $::env(SYNTH_LATCH_MAP)
 dfflibmap {*}$lib_args {*}$dont_use_args
 opt
 setundef -zero
-# The flow's speed script, with its driving cell and load, buffers and sizes
-# as it maps. Without that a valid or select that reaches every lane of a
-# 128-lane module is driven by one small cell, and the timing means nothing.
+# With a driving cell and load, abc's default script buffers and sizes as it
+# maps. Without that a valid or select that reaches every lane of a 128-lane
+# module is driven by one small cell, and the timing means nothing. The
+# flow's speed script maps better but takes two to four times as long, so it
+# is kept for modules that miss timing.
 set constr [open $netlist.constr w]
 puts $constr "set_driving_cell $::env(SYNTH_DRIVER_CELL)"
 puts $constr "set_load $::env(SYNTH_LOAD)"
 close $constr
-abc -script $::env(SYNTH_ABC_SCRIPT) -constr $netlist.constr -D $::env(SYNTH_PERIOD) {*}$lib_args {*}$dont_use_args
+set script_args {}
+if {$::env(SYNTH_ABC_SCRIPT) ne ""} {
+  set script_args [list -script $::env(SYNTH_ABC_SCRIPT)]
+}
+abc {*}$script_args -constr $netlist.constr -D $::env(SYNTH_PERIOD) {*}$lib_args {*}$dont_use_args
 opt_clean -purge
 setundef -zero
 splitnets
