@@ -1,13 +1,32 @@
 #!/usr/bin/env bash
-# Synthesis and slow-corner timing of the jobs in syn/synth_jobs.txt (ASAP7, 480 MHz)
+# Hierarchical synthesis and slow-corner timing of lth_cpr at full size (ASAP7, 480 MHz)
 set -euo pipefail
+
+# One module's synthesis, run by xargs below
+if [ "${1:-}" = --module ]; then
+  work=$SYNTH_OUT/modules/$2
+  if [ -s "$work/netlist.v" ] && [ "$(cat "$work/digest" 2>/dev/null)" = "$3" ]; then
+    echo "synth: $2 unchanged, netlist reused"
+    exit 0
+  fi
+  rm -rf "$work"
+  mkdir -p "$work"
+  start=$(date +%s)
+  if SYNTH_MODULE=$2 SYNTH_DESIGN=$SYNTH_OUT/rtlil/$2.il SYNTH_NETLIST=$work/netlist.v /usr/bin/time -v -o "$work/synth.time" \
+      yosys -q -l "$work/synth.log" -c scripts/synth_module.tcl >/dev/null 2>&1; then
+    echo "$3" >"$work/digest"
+    echo "synth: $2 mapped in $(($(date +%s) - start)) s"
+  else
+    echo "synth: $2 FAILED, see $work/synth.log"
+  fi
+  exit 0
+fi
 
 out=$(realpath -m "${1:-build/synth}")
 shift || true
-repo=$(pwd)
-selected=("$@")
-jobs_file=${SYNTH_JOBS:-syn/synth_jobs.txt}
+params=(LANES=128 "$@")
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
+jobs=${SYNTH_JOBS:-2}
 
 # Yosys's abc stalls on a dumb terminal or a long temporary path
 export TMPDIR=/tmp
@@ -15,152 +34,119 @@ if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
   export TERM=xterm
 fi
 
-units=(u_regs u_ingress u_freq_tracker u_stage1 u_unwrap u_stage2 u_slip)
-sources=$(for f in $(cat rtl/cpr/lth_cpr.f); do printf "%s " "$repo/$f"; done)
-sources+=$(for f in syn/lane/lth_lane_*.sv; do printf "%s " "$repo/$f"; done)
-
 mkdir -p "$out"
-summary="$out/summary.txt"
-: >"$summary"
-printf "%-18s %-22s %-44s %-16s %9s %10s\n" job top parameters block cells slack_ps >>"$summary"
-
+summary=$out/summary.txt
 started=$(date +%s)
-peak_kb=0
-failed=0
 
-note_peak() {
-  local kb
-  kb=$(awk '/Maximum resident set size/ {print $NF}' "$1" 2>/dev/null || true)
-  if [ -n "$kb" ] && [ "$kb" -gt "$peak_kb" ]; then
-    peak_kb=$kb
-  fi
+# Libraries and cells the flow uses for the platform
+printf 'export PLATFORM = asap7\nexport DESIGN_NAME = lth_cpr\nexport CORNER = WC\n' >"$out/config.mk"
+flow() {
+  make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$out/config.mk" WORK_HOME="$out" "print-$1" \
+    </dev/null 2>/dev/null | sed -n "s/^$1: //p"
 }
-
-while read -r job top params; do
-  case "$job" in '' | \#*) continue ;; esac
-  if [ ${#selected[@]} -gt 0 ] && [[ " ${selected[*]} " != *" $job "* ]]; then
-    continue
-  fi
-
-  # Fresh run, so no report of an earlier run is read by mistake. With
-  # STA_ONLY=1 the netlist of the last run is timed again instead.
-  work="$out/$job"
-  if [ "${STA_ONLY:-0}" != 1 ]; then
-    rm -rf "$work"
-  fi
-  mkdir -p "$work"
-  top_params=""
-  if [ "$params" != "-" ]; then
-    top_params=$(echo "$params" | tr '=' ' ')
-  fi
-
-  # Delay lines stay flops at the reduced sizes built here, so the memory
-  # limit is raised above the flow's default of 4,096 bits. The adder map is
-  # left empty, because its full-adder extraction ran for over 15 minutes on
-  # the 4-lane slip corrector alone.
-  cat >"$work/config.mk" <<MK
-export PLATFORM = asap7
-export DESIGN_NAME = $top
-export DESIGN_NICKNAME = $job
-export VERILOG_FILES = $sources
-export VERILOG_TOP_PARAMS = $top_params
-export SDC_FILE = $repo/syn/constraint.sdc
-export SYNTH_CANONICALIZE_TCL = $repo/syn/keep_units.tcl
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
-export SYNTH_MEMORY_MAX_BITS = 16384
-export ADDER_MAP_FILE =
-export CORNER = WC
-export NUM_CORES = 2
-export WORK_HOME = $work
-MK
-
-  base="$work/results/asap7/$job/base"
-  netlist="$base/1_2_yosys.v"
-  stat="$work/reports/asap7/$job/base/synth_stat.txt"
-  if [ "${STA_ONLY:-0}" = 1 ] && [ -f "$netlist" ] && [ -f "$stat" ]; then
-    :
-  elif ! /usr/bin/time -v -o "$work/synth.time" make -C "$work" -f "$FLOW_HOME/Makefile" \
-      DESIGN_CONFIG="$work/config.mk" WORK_HOME="$work" "$netlist" </dev/null >"$work/synth.log" 2>&1; then
-    note_peak "$work/synth.time"
-    printf "%-18s %-22s %-44s %-16s %9s %10s\n" "$job" "$top" "$params" all "FAILED" "-" >>"$summary"
-    failed=1
-    continue
-  fi
-  note_peak "$work/synth.time"
-
-  libs=$(make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$work/config.mk" WORK_HOME="$work" \
-    print-LIB_FILES </dev/null 2>/dev/null | sed -n 's/^LIB_FILES = //p;s/^LIB_FILES: //p')
-  cat >"$work/sta.tcl" <<TCL
-foreach lib {$libs} { read_liberty \$lib }
-read_verilog $netlist
-link_design $top
-read_sdc $repo/syn/constraint.sdc
-
-# Per-unit endpoints, for the top only. Units are kept as modules with
-# everything below them flattened, so their children are leaf cells.
-set unit_names {}
-foreach unit {${units[*]}} {
-  set unit_cells [get_cells -quiet \$unit]
-  if {[llength \$unit_cells] == 0} { continue }
-  set leaves [get_cells -quiet \$unit/*]
-  puts "unit_cells \$unit [llength \$leaves]"
-  group_path -name \$unit -to \$leaves
-  lappend unit_names \$unit
-}
-
-report_checks -path_delay max -digits 1 -group_path_count 1
-report_tns -digits 1
-report_worst_slack -max -digits 1
-foreach unit \$unit_names {
-  set paths [find_timing_paths -path_delay max -path_group \$unit -group_path_count 1]
-  if {[llength \$paths] == 0} {
-    puts "unit_slack \$unit none"
-  } else {
-    puts "unit_slack \$unit [format %.1f [get_property [lindex \$paths 0] slack]]"
-  }
-}
-TCL
-  if ! /usr/bin/time -v -o "$work/sta.time" sta -no_init -exit "$work/sta.tcl" </dev/null >"$work/sta.log" 2>&1; then
-    note_peak "$work/sta.time"
-    printf "%-18s %-22s %-44s %-16s %9s %10s\n" "$job" "$top" "$params" all "-" "FAILED" >>"$summary"
-    failed=1
-    continue
-  fi
-  note_peak "$work/sta.time"
-
-  # Cell count of the whole job from Yosys, slack from OpenSTA
-  cells=$(awk '/Number of cells/ {n = $NF} /^ *[0-9]+ +[0-9.Ee+-]+ +cells$/ {n = $1} END {print n}' "$stat" 2>/dev/null || true)
-  wns=$(awk '/^worst slack/ {print $NF}' "$work/sta.log")
-  if ! [[ "$cells" =~ ^[0-9]+$ ]] || ! [[ "$wns" =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
-    printf "%-18s %-22s %-44s %-16s %9s %10s\n" "$job" "$top" "$params" all "unreadable" "-" >>"$summary"
-    failed=1
-    continue
-  fi
-  printf "%-18s %-22s %-44s %-16s %9s %10s\n" "$job" "$top" "$params" all "$cells" "$wns" >>"$summary"
-
-  for unit in "${units[@]}"; do
-    unit_cells=$(awk -v u="$unit" '$1 == "unit_cells" && $2 == u {print $3}' "$work/sta.log")
-    unit_wns=$(awk -v u="$unit" '$1 == "unit_slack" && $2 == u {print $3}' "$work/sta.log")
-    [ -z "$unit_cells" ] && [ -z "$unit_wns" ] && continue
-    if ! [[ "$unit_cells" =~ ^[0-9]+$ ]] || ! [[ "$unit_wns" =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
-      printf "%-18s %-22s %-44s %-16s %9s %10s\n" "$job" "$top" "$params" "$unit" "unreadable" "-" >>"$summary"
-      failed=1
-      continue
-    fi
-    printf "%-18s %-22s %-44s %-16s %9s %10s\n" "$job" "$top" "$params" "$unit" "$unit_cells" "$unit_wns" >>"$summary"
-  done
-done <"$jobs_file"
-
-elapsed=$(($(date +%s) - started))
-printf "\nwall time %d s, peak memory of one tool run %d MB\n" "$elapsed" $((peak_kb / 1024)) >>"$summary"
-cat "$summary"
-
-if [ "$failed" -ne 0 ]; then
-  echo "make synth: a job failed or its report could not be read" >&2
+export SYNTH_LIBS SYNTH_DONT_USE
+SYNTH_LIBS=$(flow LIB_FILES)
+SYNTH_DONT_USE=$(flow DONT_USE_CELLS)
+if [ -z "$SYNTH_LIBS" ]; then
+  echo "synth: no liberty files from the flow's platform config" >&2
   exit 1
 fi
-if grep -qE '^\S+ +\S+ +.* -[0-9]+(\.[0-9]+)?$' "$summary"; then
-  echo "make synth: negative setup slack" >&2
+export SYNTH_PERIOD=2083 SYNTH_SDC=$PWD/syn/constraint.sdc SYNTH_OUT=$out
+export SYNTH_LATCH_MAP=$FLOW_HOME/platforms/asap7/yoSys/cells_latch_R.v
+export SYNTH_ABC_SCRIPT=""
+speed_script=$FLOW_HOME/scripts/abc_speed.script
+export SYNTH_DRIVER_CELL SYNTH_LOAD
+SYNTH_DRIVER_CELL=$(flow ABC_DRIVER_CELL)
+SYNTH_LOAD=$(flow ABC_LOAD_IN_FF)
+
+# Elaboration with every instance kept as a module, then one module per
+# distinct body
+overrides=$(printf -- '-G %s ' "${params[@]}")
+if ! /usr/bin/time -v -o "$out/elab.time" yosys -q -l "$out/elab.log" -p "
+    read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top lth_cpr $overrides \
+      -f rtl/cpr/lth_cpr.f;
+    hierarchy -check -top lth_cpr;
+    write_rtlil $out/elab.il" >/dev/null 2>&1; then
+  echo "synth: elaboration FAILED, see $out/elab.log" >&2
+  exit 1
+fi
+rm -rf "$out/rtlil"
+python3 scripts/synth_modules.py "$out/elab.il" "$out/rtlil" "$out/modules.tsv"
+rm -f "$out/elab.il"
+
+# Synthesis, larger bodies first. The two largest run alone, because at 128
+# lanes they take 4 to 5 GB each. A netlist is reused only when the module's text
+# and the mapping script are both unchanged.
+script_digest=$(sha1sum scripts/synth_module.tcl | cut -c1-16)
+sort -t$'\t' -k5,5nr "$out/modules.tsv" |
+  awk -F'\t' -v s="$script_digest" '{printf "%s\t%s-%s\n", $1, $6, s}' >"$out/order.txt"
+head -n 2 "$out/order.txt" | tr '\t\n' '\0\0' | xargs -0 -n 2 nice -n 10 "$0" --module
+tail -n +3 "$out/order.txt" | tr '\t\n' '\0\0' | xargs -0 -n 2 -P "$jobs" nice -n 10 "$0" --module
+
+# Timing from the leaves up, each module with its children's models. A
+# module that misses timing is mapped again with the flow's speed script.
+time_module() {
+  cells=""
+  slack=""
+  tns=""
+  rm -f "$work/sta.log" "$work/model.lib"
+  if [ -s "$work/netlist.v" ] && SYNTH_MODULE=$module SYNTH_MODELS=$models SYNTH_NETLIST=$work/netlist.v \
+      SYNTH_MODEL=$work/model.lib /usr/bin/time -v -o "$work/sta.time" sta -no_init -exit scripts/synth_module_sta.tcl \
+      </dev/null >"$work/sta.log" 2>&1; then
+    cells=$(grep -o '"num_cells": *[0-9]*' "$work/netlist.v.json" | head -n 1 | grep -o '[0-9]*$' || true)
+    slack=$(awk '/^worst slack max/ {print $NF}' "$work/sta.log")
+    tns=$(awk '/^tns max/ {print $NF}' "$work/sta.log")
+  fi
+}
+
+printf "%-24s %9s %10s %12s %10s %9s %-8s %s\n" module instances cells all_cells slack_ps tns_ps mapping \
+  first_instance >"$summary"
+failed=0
+total=0
+peak_kb=0
+while IFS=$'\t' read -r module instances children path lines digest; do
+  digest=$digest-$script_digest
+  work=$out/modules/$module
+  models=""
+  own=0
+  if [ "$children" != - ]; then
+    for entry in ${children//,/ }; do
+      models+="$out/modules/${entry%%:*}/model.lib "
+      own=$((own - ${entry##*:}))
+    done
+  fi
+  time_module
+  mapping=default
+  if [[ "$slack" == -* ]]; then
+    SYNTH_ABC_SCRIPT=$speed_script nice -n 10 "$0" --module "$module" "$digest-speed" </dev/null
+    mapping=speed
+    time_module
+  fi
+  for time_file in "$work"/*.time; do
+    kb=$(awk '/Maximum resident set size/ {print $NF}' "$time_file" 2>/dev/null || true)
+    [ -n "$kb" ] && [ "$kb" -gt "$peak_kb" ] && peak_kb=$kb
+  done
+  if ! [[ "$cells" =~ ^[0-9]+$ && "$slack" =~ ^-?[0-9]+(\.[0-9]+)?$ && "$tns" =~ ^-?[0-9]+(\.[0-9]+)?$ ]] ||
+      [ ! -s "$work/model.lib" ]; then
+    printf "%-24s %9s %10s %12s %10s %9s %-8s %s\n" "$module" "$instances" FAILED - - - "$mapping" "$path" \
+      >>"$summary"
+    failed=1
+    continue
+  fi
+  own=$((own + cells))
+  total=$((total + own * instances))
+  printf "%-24s %9d %10d %12d %10s %9s %-8s %s\n" "$module" "$instances" "$own" $((own * instances)) "$slack" \
+    "$tns" "$mapping" "$path" >>"$summary"
+  [[ "$slack" == -* ]] && failed=1
+done <"$out/modules.tsv"
+
+{
+  printf "\nparameters %s\n" "${params[*]}"
+  printf "full-size cells %d, top worst slack %s ps\n" "$total" "$(awk '$1 == "lth_cpr" {print $5}' "$summary")"
+  printf "wall time %d s, peak memory of one tool run %d MB\n" $(($(date +%s) - started)) $((peak_kb / 1024))
+} >>"$summary"
+cat "$summary"
+if [ "$failed" -ne 0 ]; then
+  echo "synth: a module failed, could not be read or has negative slack" >&2
   exit 1
 fi
