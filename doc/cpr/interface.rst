@@ -319,10 +319,10 @@ point, ``make -C dv/cpr/model test`` measures these block averages at
 =============================== ================== =======================
 Operating point                 Standard deviation Largest ``|sum >>> 8|``
 =============================== ================== =======================
-16QAM, 18.4 dB, 1e-4, N1 17     5249               12914
-32QAM, 20.8 dB, 2.3e-5, N1 61   1909               3276
-64QAM, 24.5 dB, 1.3e-5, N1 51   1318               2867
-128QAM, 26.6 dB, 1.7e-6, N1 221 392                924
+16QAM, 18.4 dB, 1e-4, N1 17     5250               12914
+32QAM, 20.8 dB, 2.3e-5, N1 61   1916               3333
+64QAM, 24.5 dB, 1.3e-5, N1 51   1319               2906
+128QAM, 26.6 dB, 1.7e-6, N1 221 384                789
 =============================== ================== =======================
 
 Stage 2

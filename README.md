@@ -136,7 +136,7 @@ procedural blocks and functions.
 
 The lock detector's block average was measured by the model self-test (`make test`) at
 `LANES = 128` with the loop closed at zero offset, 32 blocks per operating
-point. Its standard deviation is 5,249, 1,909, 1,318 and 392 for 16, 32, 64 and
+point. Its standard deviation is 5,250, 1,916, 1,319 and 384 for 16, 32, 64 and
 128QAM at their operating points, and the largest block average is 12,914,
 against the reset `LOCK_THR` of 30,000.
 
