@@ -30,11 +30,14 @@ all: ci
 # Every part runs even when an earlier one fails, and ci fails if any did.
 # The mutants need no full-width build, so they run beside the test suites,
 # which spend most of their time waiting on the full-width compiles.
+# Yosys peaks at about 14 GB elaborating the equalizer at LANES = 128, so that
+# run has the machine to itself.
 CI_MUTANT_ROWS ?= $(shell echo $$(( $(JOBS) / 4 > 1 ? $(JOBS) / 4 : 1 )))
 
 ci:
 	@failed=""; \
-	$(MAKE) -j$(JOBS) lint elab || failed="$$failed lint-elab"; \
+	$(MAKE) -j$(JOBS) lint $(filter-out elab-eq-128,$(ELAB_TARGETS)) || failed="$$failed lint-elab"; \
+	$(MAKE) elab-eq-128 || failed="$$failed elab-eq-128"; \
 	MUTANTS_JOBS=$(CI_MUTANT_ROWS) $(MAKE) -k -j2 test mutants || failed="$$failed test-mutants"; \
 	$(MAKE) -k -j2 coverage formal || failed="$$failed coverage-formal"; \
 	if [ -n "$$failed" ]; then echo "ci: failed in$$failed"; exit 1; fi; \
@@ -65,7 +68,9 @@ $(addprefix lint-eq-,$(EQ_LANES)): lint-eq-%:
 	@! grep -q "warning:" $(BUILD_DIR)/lint/slang-eq-$*.log
 	@echo "lint-eq-$*: clean"
 
-elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-eq-,$(EQ_LANES))
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS)) $(addprefix elab-eq-,$(EQ_LANES))
+
+elab: $(ELAB_TARGETS)
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
