@@ -9,7 +9,7 @@ COVERAGE_FLAGS ?=
 COVERAGE_DIR ?=
 
 # LANES CYCLES
-SETS := 4:8000 8:6000
+SETS ?= 4:8000 8:6000
 
 SOURCES := $(ROOT)/rtl/eq/lint/waivers.vlt \
 	$(addprefix $(ROOT)/rtl/eq/,lth_eq_pkg.sv lth_eq_twiddle_pkg.sv lth_eq_filter_bin.sv \
