@@ -112,9 +112,10 @@ Step                                                   Cycles Total
 ====================================================== ====== =====
 Input register                                         1      1
 NCO ramp ``base + i*W`` (beside the CORDIC)            (1)
-Polar CORDIC, fold and 12 iterations                   6      7
-NCO subtraction and x4                                 1      8
-Radius index, weight select, term table, products      3      11
+Polar CORDIC, fold and 14 iterations                   7      8
+NCO subtraction, table, radius index, weight select    1      9
+First-order table correction                           1      10
+Weight products                                        1      11
 Carry-save prefix, resolving add with running base     3      14
 Beat hold, window select and subtract                  1      15
 Joint sum and normalization                            2      17
@@ -138,6 +139,21 @@ Output register                                        1      52
 
 Totals from cycle 15 on are counted from beat ``n+1``, and from 35 on from beat
 ``n+2``.
+
+Stage-1 term
+------------
+
+The term angle has to resolve a fraction of an output LSB, because a
+build without the ML stage takes its phase from stage 1 alone. The top 8
+bits of the fourth-harmonic angle pick a point of a 256-point table of
+amplitude 4095, and the remaining 14 bits, scaled to radians, turn that point
+to first order. The turn costs two 13 x 12-bit products in a cycle that used to
+hold only a register, and it leaves at most 0.19 output LSB of angle error,
+so the table is a quarter the length of the old 1,024-point one. The polar
+CORDIC runs 14 iterations with 8 guard bits, which takes one more stage, and
+we moved the NCO subtraction into the table cycle to keep the term at
+cycle 11. The weight product is rounded by two bits, so the term stays at 18
+bits and the window sums keep their widths.
 
 Unit interfaces
 ---------------
@@ -227,33 +243,40 @@ and ``128``) run the two together from ``W = 0`` against an offset of
 Synthesis and timing
 --------------------
 
-``make synth`` maps the RTL onto ASAP7 cells with Yosys (slang front end,
-through the synthesis step of the OpenROAD flow) and times every netlist in
-OpenSTA with the slow-corner NLDM libraries at 2,083 ps. The constraint file
+``make synth`` maps the RTL onto ASAP7 cells with Yosys (slang front end, and
+the libraries and excluded cells that the OpenROAD flow lists for the
+platform) and times every netlist in OpenSTA with the slow-corner NLDM
+libraries at 2,083 ps. The constraint file
 ``syn/constraint.sdc`` gives every port a maximum delay of 20% and a minimum
 delay of 5% of the period. The reset is not timed there, because it reaches
 the flops as one unbuffered net until the reset tree is built in layout.
 
-The whole block at 128 lanes is several million cells, which a single Yosys
-run cannot hold within 8 GB, so the jobs of ``syn/synth_jobs.txt``
-split it as follows:
+The whole block at 128 lanes is several million cells, more than one Yosys
+run can hold in this machine's memory, so no run ever holds it flat. Yosys
+first elaborates ``lth_cpr`` with every instance kept as a module, and
+``scripts/synth_modules.py`` merges the instances whose bodies are equal.
+That leaves 40 distinct modules. For example, one polar CORDIC serves all 256
+stage-1 lanes, and one window sum serves the four sums of each stage. Each
+distinct module is mapped on its own with the gate flow's steps
+(``scripts/synth_module.tcl``), and its children stay black boxes.
 
-- Lane blocks: one lane of each per-lane chain at full width between
-  registers (the CORDICs, the stage-1 term, the slicer and the
-  normalization).
-- The slip corrector at ``LANES = 4`` on its own, for its lane logic and the
-  phase-error term of lane 0.
-- Shared blocks at 128 lanes: the unwrapper with its prefix, the frequency
-  tracker, the registers, the pilot vote and both window sums.
-- ``lth_cpr`` at ``LANES = 4`` in each of the four shipped builds, with its
-  units kept as modules, which gives cells and worst slack per unit and times
-  the paths between units.
+OpenSTA then times the modules from the leaves up. A leaf is timed alone with
+``syn/constraint.sdc``. A parent is timed with each child replaced by the
+model that ``write_timing_model`` extracted from the child's own run, and it
+writes its own model in turn. The last run times ``lth_cpr`` with its seven
+unit models, so the paths between units are timed at full width. The cell
+count of the whole design is the sum over the distinct modules of their own
+cells times their instance count.
 
-The delay lines stay flops at these sizes, so the flow's memory limit is
-raised to 16,384 bits. Logic that grows with the lane index, such as the
-``i*W`` ramps of stage 1, stage 2 and the slip corrector, is timed at lane 3
-only, and nets whose fan-out grows with ``LANES`` are seen at their 4-lane
-load. The netlists are neither buffered nor placed, which is left to layout.
-A 128-lane slip corrector with all but two lanes tied off was tried as a lane
-slice, but Yosys does not prune the idle lanes before technology mapping and
-ran out of memory.
+The split has a price. Yosys cannot push constants or unused outputs across
+a module boundary, so the count can come out above a flat run's. A
+model holds the child's arcs for the slews and loads of its own run. A module
+timed alone also gets the 20% port budgets of the constraint file, which its
+parent's run replaces with the real paths. Delay lines are mapped to flops,
+and the netlists are neither buffered nor placed, which is left to layout.
+
+``make synth-flat`` keeps the older flat runs of ``lth_cpr`` at
+``LANES = 4`` in each of the four shipped builds (``syn/synth_jobs.txt``),
+with the units kept as modules and everything below them flattened. The delay
+lines stay flops there too, so the flow's memory limit is raised to 16,384
+bits.
