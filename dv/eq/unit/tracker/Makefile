@@ -21,7 +21,7 @@ CHECKERS := $(ROOT)/rtl/common/checkers/lth_delay_mem_checker.sv \
 	$(ROOT)/rtl/eq/checkers/lth_eq_tracker_loop_checker.sv
 TB := $(CURDIR)/lth_eq_pol_tracker_tb.sv
 MODEL := $(CURDIR)/tracker_model.cpp
-WAIVERS := $(CURDIR)/lint.vlt
+WAIVERS := $(ROOT)/rtl/eq/lint/waivers.vlt
 
 CONFIGS := l4 l8 l16
 LINT_LANES := 4 8 16 128

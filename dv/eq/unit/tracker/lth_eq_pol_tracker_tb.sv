@@ -24,6 +24,8 @@ module lth_eq_pol_tracker_tb #(
   localparam int LATENCY_OUT = L_ROTATE;
   localparam int LATENCY_ENGINE = L_ROTATE + L_ERROR;
   localparam int REPORT_LIMIT = 10;
+  // Monitor results are read LATENCY + 16 cycles after the block's last beat entered the block
+  localparam int MONITOR_BOUND = L_ROTATE + 16;
   localparam longint J_UNIT = 64'sd1 <<< 32;
 
   // DUT
@@ -84,6 +86,7 @@ module lth_eq_pol_tracker_tb #(
   bit exp_mark[SLOTS];
   longint exp_cycle[SLOTS];
   longint exp_mon[SLOTS][6];
+  longint exp_mon_cycle[SLOTS];
   int beats_in;
   int beats_out;
   int beats_engine;
@@ -300,6 +303,7 @@ module lth_eq_pol_tracker_tb #(
     exp_cycle[slot] = cycle;
     if (beat_words[24] != 0) begin
       exp_mon[blocks_in%SLOTS] = mon_words;
+      exp_mon_cycle[blocks_in%SLOTS] = cycle;
       blocks_in++;
     end
     beats_in++;
@@ -389,6 +393,14 @@ module lth_eq_pol_tracker_tb #(
         fail("monitor result without a block end");
       end else begin
         last_mon = exp_mon[slot];
+        test_checks++;
+        if (cycle - exp_mon_cycle[slot] > MONITOR_BOUND) begin
+          fail($sformatf(
+               "block %0d result %0d cycles after its last beat",
+               blocks_out,
+               cycle - exp_mon_cycle[slot]
+               ));
+        end
         check_int($sformatf("block %0d xcorr_high", blocks_out), int'(tracker_regs_xcorr_high),
                   exp_mon[slot][5]);
         high_seen += longint'(tracker_regs_xcorr_high);
