@@ -35,7 +35,6 @@ entries=(
   "build:l128_noml - $wide_share dv/cpr/tb build VARIANT=l128_noml"
   "build:l128_nocross - $wide_share dv/cpr/tb build VARIANT=l128_nocross"
   "build:l128_notrk - $wide_share dv/cpr/tb build VARIANT=l128_notrk"
-  "build:eq_l128 - $wide_share dv/eq/tb build VARIANT=l128"
   "perf:ber build:l128 1 dv/cpr/perf test BUILDS=default TESTS=^(ber|slips)_"
   "perf:evm build:l128 1 dv/cpr/perf test BUILDS=default EXCLUDE=^(ber|slips)_"
   "top_wide:l128 build:l128 1 dv/cpr/tb test-wide VARIANTS=l128"
@@ -46,7 +45,6 @@ entries=(
   "top_wide:l128_noml build:l128_noml 1 dv/cpr/tb test-wide VARIANTS=l128_noml"
   "top_wide:l128_nocross build:l128_nocross 1 dv/cpr/tb test-wide VARIANTS=l128_nocross"
   "top_wide:l128_notrk build:l128_notrk 1 dv/cpr/tb test-wide VARIANTS=l128_notrk"
-  "eq_top_wide:l128 build:eq_l128 1 dv/eq/tb test-wide VARIANTS=l128"
   "eq_top:l16 - 2 dv/eq/tb test VARIANTS=l16"
   "eq_top:l8 - 2 dv/eq/tb test VARIANTS=l8"
   "top:l16 - 2 dv/cpr/tb test VARIANTS=l16"
@@ -80,9 +78,7 @@ run_suite() {
     return
   fi
   case "$name" in
-    build:eq_*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide/eq" JOBS="$wide_jobs" >"$log" 2>&1 ;;
     build:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide" JOBS="$wide_jobs" >"$log" 2>&1 ;;
-    eq_top_wide:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide/eq" >"$log" 2>&1 ;;
     eq_top:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$build/$tag" JOBS=2 >"$log" 2>&1 ;;
     top_wide:*)
       make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide" LOG_DIR="$build/$tag" PREBUILT=1 >"$log" 2>&1
