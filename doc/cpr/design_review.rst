@@ -47,15 +47,18 @@ formal document.
        fourth-harmonic term, two CORDIC iterations a cycle only on narrow
        data. The latency budget ends at cycle 52 counted from beat n+2,
        which is 54 cycles with continuous input.
-     - ``make synth`` job ``cpr_default_4`` (``lth_cpr`` at ``LANES = 4``
+     - ``make synth-flat`` job ``cpr_default_4`` (``lth_cpr`` at ``LANES = 4``
        with its units kept, 480 MHz on ASAP7, slow corner) meets timing with
        a worst slack of +303.3 ps, on the RTL before the slip corrector took
        its NCO ramp a cycle early. The slip corrector alone (job ``slip_4``)
        meets timing with +228.4 ps after that change. Eleven ``make pnr``
        layouts, among them the paired-CORDIC lane and the window sum at 8
-       lanes, have positive setup and hold slack at both corners. The
-       reduced builds, the full size and the other layouts were not
-       finished, so timing at 480 MHz is listed in the known issues.
+       lanes, have positive setup and hold slack at both corners. The flat
+       jobs of the three reduced builds meet timing as well. ``make synth``
+       maps the full size module by module, and every leaf module meets
+       timing there, but stage 1 and the units above it are spoiled by
+       unbuffered fan-out across module boundaries, so timing of the whole
+       block at 480 MHz is listed in the known issues.
    * - R3
      - Stage 2 and the output used the live NCO phase instead of the beat's
        own. With W of 10 LSB a symbol, x1 was 22.5 degrees off and 16QAM
@@ -136,8 +139,9 @@ formal document.
      - ``make pnr`` layout ``window_sum`` (8 lanes) with +682.9 ps of setup
        slack at the slow corner after routing, and ``make synth-lane``
        (window sum, 128 lanes, measured before the CORDICs shared their
-       stage registers). The 128-lane window sums of ``make synth`` were not
-       run (known issue).
+       stage registers). ``make synth`` maps the 128-lane window sums of
+       both stages on their own, at 339,165 and 313,240 cells with +242.7
+       and +236.2 ps.
    * - R11
      - Without gain compensation x2 carried the square of the CORDIC gain
        (about 2.71), so a 300-LSB symbol saturated.
