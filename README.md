@@ -65,8 +65,9 @@ corruption or hang is known. All 13 unit layouts pass at both corners
 (`make pnr`), and the gate-level checks pass (`make gate`). The misses are in
 the known-issues list below, each with its reason. The main ones are the
 1-LSB constant-phase invariant and the zero-linewidth EVM target in the build
-without the ML stage, synthesis of the whole block at full size, which does
-not fit this machine's memory, and a CI time of one to one and a half hours against the
+without the ML stage, timing of the whole block at full size, which
+`make synth` now maps module by module but cannot yet close because its
+module netlists are not buffered across module boundaries, and a CI time of one to one and a half hours against the
 half-hour aim.
 
 ## Running the checks
@@ -194,38 +195,103 @@ without placement (`make synth-lane`, run on this revision's RTL):
 | Normalization | 1,065 | 1,017.5 |
 | Stage-2 window sum, one component, 128 lanes | 314,977 | 267.6 |
 
-Synthesis and timing of the top at reduced `LANES` with its seven units kept
-as modules, same corner and clock, without placement (`make synth`). Job
-`cpr_default_4` ran on the RTL before the slip corrector's early NCO ramp, the
-tracker's shared lock sum and the stage-2 bank reset, and job `cpr_no_ml_4` on
-this revision's RTL. Total negative slack is 0 in both. The worst path of the
-default build is inside a paired-CORDIC stage of stage 2, and that of the
-build without the ML stage in the slip corrector:
+Full-size synthesis of the default build, `lth_cpr` at `LANES = 128`, same
+corner and clock, without placement (`make synth`, on this revision's RTL with
+the new stage-1 term). The elaborated design holds 40 distinct modules. Each
+is mapped once with its children as black boxes, and timed with every child
+replaced by the model extracted from the child's own run, so a parent's slack
+covers the paths through its children. A module that misses timing with abc's
+default script is mapped again with the flow's speed script. The largest own
+logic is that of stage 2, which took 5.1 GB in Yosys.
 
-| Unit in `lth_cpr` at `LANES = 4` | Default build: cells | Worst slack (ps) | Without ML: cells | Worst slack (ps) |
-| --- | --- | --- | --- | --- |
-| whole design | 524,500 | 303.3 | 388,178 | 356.9 |
-| `u_regs` | 7,717 | 934.4 | 7,547 | 979.6 |
-| `u_ingress` | 14,456 | 1,382.0 | 14,061 | 1,332.5 |
-| `u_freq_tracker` | 7,859 | 926.2 | 7,691 | 758.6 |
-| `u_stage1` | 135,841 | 539.7 | 137,299 | 570.7 |
-| `u_unwrap` | 1,578 | 1,517.3 | 1,578 | 1,521.1 |
-| `u_stage2` | 306,772 | 303.3 | 169,242 | 518.0 |
-| `u_slip` | 50,277 | 370.0 | 50,760 | 356.9 |
+Every leaf module meets timing, the slip scan only with the speed script, and
+so do the ingress, the unwrapper and the registers. Stage 1 misses by 4,939.9 ps even after the speed script, and the cause is
+fan-out rather than logic depth. Bit 4143 of its configuration register
+`weight_cfg_q` feeds `in_rshift[2]` of all 256 lane-term models through one
+INVx1, which takes 5,718.8 ps, and the other shared configuration bits do the
+same. abc buffers only the nets it maps, and the input
+pins of a black box lie outside them. A layout would buffer such a net in a
+few hundred picoseconds, and the flat runs at `LANES = 4` below meet timing,
+but this run does not show the full-size block at 480 MHz.
 
-Synthesis and timing of the shared logic at full size and of the slip
-corrector, same corner and clock (`make synth`, jobs of `syn/synth_jobs.txt`
-run one at a time; the first four rows were measured on earlier revisions
-whose units are unchanged since):
+Stage 2 and the slip corrector fail the same way, through `norm_valid_s37`
+into `in_valid` of the 256 paired-CORDIC models (-3,281.5 ps) and through
+`threshold_s50` into the 264 slicer models (-6,215.8 ps). The top inherits it
+in the stage-1 model's arc to `stage1_unwrap_valid_s23`, and its worst slack is
+-2,604.6 ps (`u_stage1` to `u_unwrap`). The slip scan missed by 52.5 ps with
+the default script and meets timing with the speed script. The whole design
+comes to 15,846,467 cells, the sum over the modules below of their own cells
+times their instance count. The make target ran the elaboration, all 40
+mappings and the timing up to the paired CORDIC. Stage 2, the slip scan's
+second mapping, the slip corrector and the top were timed with the same
+scripts by hand, because stage 2's second mapping would not have finished in
+time, so stage 2 is shown with the default script.
 
-| Block | Configuration | Cells | Worst slack (ps) |
-| --- | --- | --- | --- |
-| `lth_unwrap` | `LANES = 128` | 22,111 | 973.4 |
-| `lth_regs` | `LANES = 128` | 7,744 | 696.8 |
-| `lth_slip_scan` | `LANES = 128` | 33,593 | 162.7 |
-| `lth_stage1_term` | one lane | 8,585 | 631.1 |
-| `lth_freq_tracker` | `LANES = 128`, lock sum formed once | 7,927 | 629.5 |
-| `lth_slip` | `LANES = 4`, NCO ramp registered from the cycle-44 NCO | 49,029 | 228.4 |
+| Module | Instances | Cells each | Cells in all | Worst slack (ps) | First instance |
+| --- | --- | --- | --- | --- | --- |
+| `lth_regs_stats` | 2 | 1,020 | 2,040 | 290.4 | `lth_cpr.u_regs.g_pol[0].u_stats` |
+| `lth_regs` | 1 | 4,749 | 4,749 | 549.1 | `lth_cpr.u_regs` |
+| `lth_beat_hold_1` | 1 | 17,463 | 17,463 | 1,029.0 | `lth_cpr.u_ingress.u_stage2_hold` |
+| `lth_beat_hold_2` | 1 | 965 | 965 | 1,072.7 | `lth_cpr.u_ingress.u_slip_hold` |
+| `lth_delay_mem_1` | 1 | 50,972 | 50,972 | 1,498.7 | `lth_cpr.u_ingress.u_slip_line` |
+| `lth_ingress` | 1 | 75,539 | 75,539 | 1,303.2 | `lth_cpr.u_ingress` |
+| `lth_freq_tracker` | 1 | 6,859 | 6,859 | 431.8 | `lth_cpr.u_freq_tracker` |
+| `lth_cordic_stages_5` | 256 | 1,485 | 380,160 | 1,415.8 | `lth_cpr.u_stage1.g_pol[0].g_lane[0].u_term.u_polar.u_stages` |
+| `lth_cordic_vector_2` | 256 | 4,235 | 1,084,160 | 179.0 | `lth_cpr.u_stage1.g_pol[0].g_lane[0].u_term.u_polar` |
+| `lth_trig_rom` | 256 | 414 | 105,984 | 711.2 | `lth_cpr.u_stage1.g_pol[0].g_lane[0].u_term.u_trig` |
+| `lth_stage1_term` | 256 | 3,686 | 943,616 | 243.7 | `lth_cpr.u_stage1.g_pol[0].g_lane[0].u_term` |
+| `lth_window_sum_1` | 4 | 339,165 | 1,356,660 | 242.7 | `lth_cpr.u_stage1.g_pol[0].u_window_re` |
+| `lth_beat_hold_3` | 1 | 8 | 8 | 1,215.9 | `lth_cpr.u_stage1.u_joint_hold` |
+| `lth_norm_1` | 256 | 728 | 186,368 | 430.4 | `lth_cpr.u_stage1.g_arg_pol[0].g_arg_lane[0].u_norm` |
+| `lth_cordic_stages_1` | 256 | 1,231 | 315,136 | 1,400.9 | `lth_cpr.u_stage1.g_arg_pol[0].g_arg_lane[0].u_arg.u_stages` |
+| `lth_cordic_vector_1` | 256 | 3,730 | 954,880 | 75.4 | `lth_cpr.u_stage1.g_arg_pol[0].g_arg_lane[0].u_arg` |
+| `lth_stage1` (speed script) | 1 | 173,539 | 173,539 | -4,939.9 | `lth_cpr.u_stage1` |
+| `lth_unwrap_prefix` | 2 | 2,942 | 5,884 | 441.8 | `lth_cpr.u_unwrap.g_prefix_pol[0].u_prefix` |
+| `lth_unwrap` | 1 | 15,468 | 15,468 | 1,005.5 | `lth_cpr.u_unwrap` |
+| `lth_cordic_stages_2` | 128 | 6,019 | 770,432 | 1,357.6 | `lth_cpr.u_stage2.g_nco_lane[0].u_nco_rotate.u_stages` |
+| `lth_cordic_rotate_1` | 128 | 10,114 | 1,294,592 | 910.0 | `lth_cpr.u_stage2.g_nco_lane[0].u_nco_rotate` |
+| `lth_cordic_stages_3` | 256 | 1,078 | 275,968 | 1,403.0 | `lth_cpr.u_stage2.g_x1_pol[0].g_lane[0].u_x1_rotate.u_stages` |
+| `lth_cordic_rotate_2` | 256 | 4,092 | 1,047,552 | 106.9 | `lth_cpr.u_stage2.g_x1_pol[0].g_lane[0].u_x1_rotate` |
+| `lth_slicer_thresholds` | 2 | 213 | 426 | 667.0 | `lth_cpr.u_slip.u_thresholds` |
+| `lth_stage2_cfg` | 1 | 2,234 | 2,234 | 911.5 | `lth_cpr.u_stage2.g_ml.u_cfg` |
+| `lth_delay_mem_2` | 1 | 207 | 207 | 1,545.7 | `lth_cpr.u_stage2.g_ml.u_epoch_delay` |
+| `lth_delay_mem_3` | 2 | 208,477 | 416,954 | 1,568.4 | `lth_cpr.u_stage2.g_ml.u_y_delay` |
+| `lth_delay_mem_4` | 1 | 10,117 | 10,117 | 1,568.4 | `lth_cpr.u_stage2.g_ml.u_quad_delay` |
+| `lth_slicer` | 520 | 988 | 513,760 | 281.9 | `lth_cpr.u_stage2.g_ml.g_slice_pol[0].g_lane[0].u_slicer` |
+| `lth_beat_hold_4` | 1 | 28,054 | 28,054 | 1,117.1 | `lth_cpr.u_stage2.g_ml.u_centre_hold` |
+| `lth_delay_mem_5` | 1 | 10,278 | 10,278 | 1,568.4 | `lth_cpr.u_stage2.g_ml.u_centre_quad_delay` |
+| `lth_delay_mem_6` | 1 | 21,345 | 21,345 | 1,568.4 | `lth_cpr.u_stage2.g_ml.u_out_quad_delay` |
+| `lth_window_sum_2` | 4 | 313,240 | 1,252,960 | 236.2 | `lth_cpr.u_stage2.g_ml.g_window_pol[0].u_window_re` |
+| `lth_norm_2` | 256 | 813 | 208,128 | 352.1 | `lth_cpr.u_stage2.g_ml.g_norm_pol[0].g_lane[0].u_norm` |
+| `lth_cordic_stages_4` | 256 | 2,544 | 651,264 | 1,390.6 | `lth_cpr.u_stage2.g_ml.g_paired_pol[0].g_lane[0].u_paired.u_stages` |
+| `lth_cordic_paired` | 256 | 8,806 | 2,254,336 | 19.2 | `lth_cpr.u_stage2.g_ml.g_paired_pol[0].g_lane[0].u_paired` |
+| `lth_stage2` | 1 | 825,560 | 825,560 | -3,281.5 | `lth_cpr.u_stage2` |
+| `lth_slip_scan` (speed script) | 2 | 33,420 | 66,840 | 169.2 | `lth_cpr.u_slip.g_scan[0].u_scan` |
+| `lth_slip` | 1 | 515,010 | 515,010 | -6,215.8 | `lth_cpr.u_slip` |
+| `lth_cpr` | 1 | 0 | 0 | -2,604.6 | `lth_cpr` |
+
+Flat synthesis and timing of the top at reduced `LANES` with its seven units
+kept as modules, same corner and clock, without placement (`make synth-flat`).
+Job `cpr_default_4` ran on the RTL before the slip corrector's early NCO ramp,
+the tracker's shared lock sum and the stage-2 bank reset. The other three ran
+on the RTL before this revision's stage-1 term change, which touches stage 1
+only. Total negative slack is 0 in all four. The worst path of the default
+build is inside a paired-CORDIC stage of stage 2. Those of the three reduced
+builds are in the slip corrector, and in the builds without cross slicing and
+without the tracker they run through the pilot vote of `lth_slip_scan`. The
+jobs without cross slicing and without the tracker took 45 and 54 minutes,
+each with 3.5 GB in Yosys, one at a time beside the full-size run:
+
+| Unit in `lth_cpr` at `LANES = 4` | Default: cells | Slack (ps) | Without ML: cells | Slack (ps) | Without cross: cells | Slack (ps) | Without tracker: cells | Slack (ps) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| whole design | 524,500 | 303.3 | 388,178 | 356.9 | 534,532 | 270.3 | 522,426 | 345.9 |
+| `u_regs` | 7,717 | 934.4 | 7,547 | 979.6 | 7,709 | 982.7 | 7,345 | 963.3 |
+| `u_ingress` | 14,456 | 1,382.0 | 14,061 | 1,332.5 | 14,061 | 1,381.9 | 14,061 | 1,318.0 |
+| `u_freq_tracker` | 7,859 | 926.2 | 7,691 | 758.6 | 7,999 | 938.7 | 103 | 1,725.3 |
+| `u_stage1` | 135,841 | 539.7 | 137,299 | 570.7 | 134,693 | 493.4 | 136,304 | 494.2 |
+| `u_unwrap` | 1,578 | 1,517.3 | 1,578 | 1,521.1 | 1,578 | 1,519.4 | 1,578 | 1,519.2 |
+| `u_stage2` | 306,772 | 303.3 | 169,242 | 518.0 | 321,904 | 339.7 | 312,541 | 380.7 |
+| `u_slip` | 50,277 | 370.0 | 50,760 | 356.9 | 46,588 | 270.3 | 50,494 | 345.9 |
 
 Layouts on ASAP7 at 480 MHz (2,083 ps), corners WC and BC, every net routed
 and no router DRC violation, as read by `scripts/pnr_check.py` from the flow's
@@ -270,8 +336,8 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | The build without the ML stage misses the 1-LSB invariant, the EVM target for 16, 32 and 128QAM and the erfc check for 16QAM | `const_phase_noml_*` at `LANES = 128`: worst 538, 7, 10 and 12 LSB against the sample phase for 16, 32, 64 and 128QAM (rms against the applied angle 99.6, 2.8, 2.2 and 4.5 LSB). 16QAM loads the fourth-harmonic table, whose middle ring biases stage 1 alone; with the mean-to-variance table a run of the C++ model outside the make targets gave 8 LSB, but that table raised the stage-1 cycle-slip rate of the default build at N1 = 17. The other formats keep only the diagonal rings, so stage 1 sees the rounding of those few points, and its 10-bit term angle steps in 4 output LSBs. The same phase error costs output SNR at zero linewidth: `evm_noml_*` measured -0.497, -0.101, -0.046 and -1.205 dB against the 0.1 dB target, and `erfc_noml_16qam` 704 errors against the interval 115 to 197. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/cpr/tests/known_failures.txt` |
 | Four branches count as uncovered | two `if` arms of `lth_cordic_rotate.sv` that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return`. The saturating arm of the statistics counters in `lth_regs_stats.sv` needs a counter at 2**32 - 1, as `CNT_SAT` does. The clamp in `select_copies` of `lth_window_sum.sv` is not taken at any size that the coverage run simulates |
-| Full-size synthesis and the reduced builds (`make synth`) | the whole block at 128 lanes is several million cells and does not fit one Yosys run in this machine's memory, so the top is synthesized at `LANES = 4`, and the shared logic at full size block by block. `cpr_default_4` (+303.3 ps) and `cpr_no_ml_4` (+356.9 ps) finished. Each top job holds 2.3 to 3.5 GB in Yosys and takes 45 minutes to 1 hour 47 minutes on a loaded machine, and two at once passed 8 GB, so the jobs run one at a time beside the layouts. `cpr_no_cross_4` and `cpr_no_tracker_4` were running when this revision was committed and have no figures here, and the 128-lane stage-1 window sum has not been run |
-| Synthesis slack varies between runs of the same RTL (`make synth`) | the slip corrector's stage-46 phase sum measured -209.1 ps and +186.3 ps in two runs of the old RTL. With `base + lane * W` registered from the cycle-44 NCO words it measured +390.1 ps in one run of `slip_4`, and +448.7 ps inside `cpr_default_4` on the old RTL, so one run per change is thin evidence |
+| Full-size timing is spoiled by unbuffered fan-out (`make synth`) | no tool run holds the block at 128 lanes flat. Each distinct module is mapped with its children as black boxes and timed with their extracted models, so a register that feeds the same input of 256 child models is driven by one small cell. Stage 1, stage 2, the slip corrector and the top miss timing this way (-4,939.9, -3,281.5, -6,215.8 and -2,604.6 ps), for example `weight_cfg_q[4143]` of stage 1 into `in_rshift[2]` of every lane term through one INVx1. A buffering step on each module netlist before timing, such as the flow's `repair_design`, is still missing, so the full-size slack of the units above the leaves is not a timing result yet. Constants and unused outputs are also not optimized across module boundaries, and a model keeps the slews and loads of its own run. The four flat runs at `LANES = 4` (`make synth-flat`) have finished and meet timing |
+| Synthesis slack varies between runs of the same RTL (`make synth-flat`) | the slip corrector's stage-46 phase sum measured -209.1 ps and +186.3 ps in two runs of the old RTL. With `base + lane * W` registered from the cycle-44 NCO words it measured +390.1 ps in one run of `slip_4`, and +448.7 ps inside `cpr_default_4` on the old RTL, so one run per change is thin evidence |
 | Layouts need the machine nearly to themselves (`make pnr`) | every unit is laid out at reduced size or as one lane, not whole at `LANES = 128`. The slip corrector's detailed route peaked at 13.9 GB and its whole flow took 197 minutes, after a first attempt was stopped during placement to free memory for CI. An earlier detailed route of `nco_rotate` was killed by the kernel for memory (5.4 GB) while CI, the gate run and two other routes were running, and passed when run again. The slip corrector's WC setup margin is 37.9 ps, the smallest of the 13 |
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
 | Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`). Yosys proves each of the 40 gate functions used equal to the platform's Verilog model first. Each flop type used is simulated beside the platform's model in Icarus through every change of one input from every state the model reaches, and then replayed in Verilator against the model's trace (`scripts/gate_flop_check.sh`). That check uses 0 and 1 only, with no X or Z input, no simultaneous input changes, no timing checks and no start from X. The reset check in Icarus uses the unmodified models |
