@@ -276,8 +276,8 @@ The split has a price. Yosys cannot push constants or unused outputs across
 a module boundary, so the count can come out above a flat run's. abc buffers
 only the nets it maps, and the input pins of a black box lie outside them, so
 a register that feeds the same input of every lane's child is left with one
-small driver. Stage 1 fails on such nets until a buffering step is added
-before timing. A
+small driver. Stage 1, stage 2 and the slip corrector fail on such nets
+until a buffering step is added before timing. A
 model holds the child's arcs for the slews and loads of its own run. A module
 timed alone also gets the 20% port budgets of the constraint file, which its
 parent's run replaces with the real paths. Delay lines are mapped to flops,

@@ -56,8 +56,8 @@ formal document.
        lanes, have positive setup and hold slack at both corners. The flat
        jobs of the three reduced builds meet timing as well. ``make synth``
        maps the full size module by module, and every leaf module meets
-       timing there, but stage 1 and the units above it are spoiled by
-       unbuffered fan-out across module boundaries, so timing of the whole
+       timing there, but stage 1, stage 2, the slip corrector and the top
+       are spoiled by unbuffered fan-out across module boundaries, so timing of the whole
        block at 480 MHz is listed in the known issues.
    * - R3
      - Stage 2 and the output used the live NCO phase instead of the beat's
