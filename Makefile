@@ -28,6 +28,7 @@ ELAB_LANES ?= 16
 all: ci
 
 # Every part runs even when an earlier one fails, and ci fails if any did.
+# The test runner's closing line is repeated last, so that it closes the log.
 # The mutants need no full-width build, so they run beside the test suites,
 # which spend most of their time waiting on the full-width compiles.
 # Yosys peaks at about 14 GB elaborating the equalizer at LANES = 128, so that
@@ -41,7 +42,8 @@ ci:
 	MUTANTS_JOBS=$(CI_MUTANT_ROWS) $(MAKE) -k -j2 test mutants || failed="$$failed test-mutants"; \
 	$(MAKE) -k -j2 coverage formal || failed="$$failed coverage-formal"; \
 	if [ -n "$$failed" ]; then echo "ci: failed in$$failed"; exit 1; fi; \
-	echo "ci: every part passed"
+	echo "ci: every part passed"; \
+	cat $(BUILD_DIR)/closing.txt
 
 lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-eq-,$(EQ_LANES))
 

@@ -195,7 +195,7 @@ done
 if [ "$left_out" -gt 0 ]; then
   echo "run_tests: partial run, $left_out of ${#entries[@]} jobs left out"
 fi
-echo "tests: $passed passed, $failed failed"
+echo "tests: $passed passed, $failed failed" | tee "$build/closing.txt"
 if [ "$unexpected" -ne 0 ]; then
   echo "run_tests: $unexpected unexpected failure(s)"
   exit 1
