@@ -1,10 +1,18 @@
 # Louth-CPR
 
-Louth-CPR is a dual-polarization carrier phase recovery block for a coherent
-optical receiver, written in SystemVerilog. Every cycle of a 480 MHz clock it
-takes 128 equalized symbols per polarization, removes laser phase noise and
-residual frequency offset for 16, 32, 64 and 128QAM, and presents derotated
-symbols, hard decisions and per-symbol phases.
+Louth-CPR is an IP repository in SystemVerilog for the DSP of a coherent
+optical receiver, on ASAP7 at 480 MHz. It holds two blocks, each usable
+alone: a dual-polarization carrier phase recovery (`rtl/cpr`, released as
+1.0) and a 2x2 frequency-domain MIMO equalizer with a polarization tracker
+(`rtl/eq`), whose output format is the phase recovery's input format. What
+both use sits in `rtl/common`, and each block has its own folders under
+`dv/` and `doc/`.
+
+## Phase recovery
+
+Every cycle the phase recovery takes 128 equalized symbols per polarization,
+removes laser phase noise and residual frequency offset for 16, 32, 64 and
+128QAM, and presents derotated symbols, hard decisions and per-symbol phases.
 
 ```
  in_sym, in_pilot, in_frame_start, in_valid                       APB4
@@ -25,7 +33,6 @@ symbols, hard decisions and per-symbol phases.
  out_sym, out_dec, out_phase, out_pilot, out_frame_start, out_valid
 ```
 
-## Features
 
 - 2 x 128 lanes of 10-bit I/Q per clock (61.44 GBaud per polarization at
   480 MHz), no backpressure, any gap pattern. With continuous input every
@@ -56,24 +63,80 @@ fourth-harmonic amplitude table for 16QAM and the mean-to-variance table for
 design review is `doc/cpr/design_review.rst`, the proofs are in `doc/cpr/formal.rst`
 and the mutants in `doc/cpr/mutants.rst`.
 
-## Release 1.0
+## Equalizer
 
-This revision is release 1.0. Every feature of the requirements is built and
-tested in the four shipped builds: the default build and the builds without
-the ML stage, without cross slicing and without the frequency tracker. No data
-corruption or hang is known. All 13 unit layouts pass at both corners
-(`make pnr`), and the gate-level checks pass (`make gate`). The misses are in
-the known-issues list below, each with its reason. The main ones are the
-1-LSB constant-phase invariant and the zero-linewidth EVM target in the build
-without the ML stage, timing of the whole block at full size, which
-`make synth` now maps module by module but cannot yet close because its
-module netlists are not buffered across module boundaries, and a CI time of one to one and a half hours against the
-half-hour aim.
+Every cycle the equalizer takes 2 x 256 samples (two a symbol) and gives
+2 x 128 symbols. Each beat forms an overlap-save block of the previous and
+the current beat, which goes through a forward FFT, a per-bin 2x2 filter and
+fold, and an inverse FFT. A unitary 2x2 rotation follows, adapted on every
+beat, and a tap engine adapts the time-domain taps slowly from the same blind
+error and writes their transform into the idle bank.
+
+```
+ in_smp (2 pol x 2*LANES samples, T/2), in_valid                         APB4
+      |                                                                    |
+ lth_eq_ingress: block = previous beat | current beat (N = 4*LANES)   lth_eq_regs
+      |                 \-- gradient samples, delayed ----------+      config, commit,
+ lth_eq_fft, forward, N points, per polarization                 |      monitors, irq
+      |                                                          |
+ lth_eq_filter: Y_p[k] = H_px X_x + H_py X_y, fold k, k + N/2 <--+-- bank swap at k + U
+      |                                                          |
+ lth_eq_fft, inverse, N/2 points, last LANES points              |
+      |                                                          |
+ lth_eq_pol_tracker: y = J z, error, J += queued step  --errors-> lth_eq_adapt: taps,
+      |                                                             correlation, DFT
+ out_sym (2 pol x LANES symbols, 10 bit), out_valid
+```
+
+- `LANES` output symbols per polarization per beat, a power of two from 4 to
+  128 checked at elaboration. No backpressure, any gap pattern, and every
+  beat leaves a fixed `LATENCY` cycles after it entered (37 at 128 lanes).
+- Fully parallel radix-2 FFTs of `N = 4 * LANES` points forward and `N/2`
+  inverse, with constant twiddles from a generated table
+  (`scripts/gen_eq_twiddle.py`).
+- Four frequency-domain tap sets in two banks, 33 time-domain taps around a
+  fixed centre, a programmable odd window `NTAPS`, and a bank swap counted in
+  beats.
+- Polarization tracker `J = [a b; -b* a*]` with one add a beat on its
+  register, a loop delay of 16 beats through a queue, a norm correction and a
+  sign loop on the relative phase of the two outputs.
+- One datapath for the constant-modulus and the radius-directed error, from a
+  64-entry ring table.
+- Tap engine with per-beat gradient accumulation over four lanes, periodic
+  updates, software-loaded taps and initialization, and tap readback.
+- APB4 registers with shadow copies committed at a beat, monitors of power,
+  error and cross-correlation, counters and a masked level interrupt. The C
+  header is `sw/lth_eq_regs.h`.
+
+The specification is `doc/eq/interface.rst`, bit for bit. The design is
+described in `doc/eq/architecture.rst`, and the design review is
+`doc/eq/design_review.rst`.
+
+## Status
+
+The phase recovery is release 1.0 with every feature of the requirements in
+its four shipped builds. This revision changes its stage-1 term (a finer
+polar CORDIC and a first-order corrected table) and the 16QAM weight table of
+the build without the ML stage on links without phase noise, which together
+removed the 538-LSB bias of 16QAM in that build. The `polar` layout, the
+gate-level netlist and the flat `LANES = 4` synthesis figures below are of the
+RTL before that change. Its main misses are the 1-LSB constant-phase invariant
+and the zero-linewidth EVM target for 32 and 128QAM in the build without the
+ML stage, and timing of the whole block at full size, which `make synth` now
+maps module by module but cannot close because module netlists are not
+buffered across module boundaries.
+
+Every unit of the equalizer is in RTL and wired into its top, and its
+top-level tests are bit-true against the C++ model at `LANES = 8` and 16. Its
+performance targets, synthesis, proofs and coverage are not measured yet, and
+its `LANES = 128` build has been linted and elaborated but its testbench
+takes hours to compile (see the known issues).
 
 ## Running the checks
 
 The test command is `make ci`. It runs `make lint` and `make elab` in
-parallel, then `make test` and `make mutants` side by side, then
+parallel (the equalizer's elaboration at `LANES = 128` alone, because it
+peaks at about 14 GB in Yosys), then `make test` and `make mutants` side by side, then
 `make coverage` and `make formal` side by side. Every part runs even when an earlier one
 fails, and the command fails if any part did. CI runs it through `.ci/run`,
 which installs what the checks use. Verilator 5.052, slang, Yosys with
@@ -82,9 +145,9 @@ be on the path.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang `-Wextra` on the four shipped builds at `LANES = 128`, with the checkers bound; waivers in `rtl/cpr/lint/waivers.vlt` and the Makefile carry their reasons |
-| `make elab` | Yosys elaboration of the four builds at `LANES = 16`, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | Model self-test, unit testbenches, and the top-level and performance tests at `LANES = 16`, `4` and `128` in all four builds; the top-level and performance tests of a build share one binary, and the `LANES = 128` builds verilate each per-lane block once (`dv/cpr/tb/hier.vlt`) |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the phase recovery's four shipped builds at `LANES = 128` and on the equalizer at `LANES = 8`, 16 and 128, with the checkers bound; waivers in `rtl/cpr/lint/waivers.vlt`, `rtl/eq/lint/waivers.vlt` and the Makefile carry their reasons |
+| `make elab` | Yosys elaboration of the phase recovery's four builds at `LANES = 16` and of the equalizer at `LANES = 8`, 16 and 128, failing on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make test` | For the phase recovery, the model self-test, unit testbenches, and the top-level and performance tests at `LANES = 16`, `4` and `128` in all four builds; the top-level and performance tests of a build share one binary, and the `LANES = 128` builds verilate each per-lane block once (`dv/cpr/tb/hier.vlt`). For the equalizer, the model self-test, the unit testbenches of its six units, and the top-level tests at `LANES = 8` and 16 (`scripts/run_tests.sh` runs them all on one pool of cores) |
 | `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover groups, merged over the unit tests and the top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, suites in `dv/cpr/coverage/suites.txt`, exclusions in `dv/cpr/coverage/exclusions.txt`) |
 | `make formal` | The SymbiYosys proofs of `doc/cpr/formal.rst`, every proof and task side by side |
 | `make mutants` | The 30 planted faults of `dv/cpr/mutants/mutants.tsv` against their tests, and the proof behind the one waived row. The closing line counts killed, survived and waived rows |
