@@ -75,7 +75,7 @@ long: $(BUILD_DIR)/l8/Vlth_eq_pol_tracker_tb
 	echo "tracker_long: $$p passed, $$f failed"; \
 	[ $$f -eq 0 ]
 
-# Lint of the unit with its checkers at every size the brief names, by Verilator and slang
+# Lint of the unit with its checkers at 4, 8, 16 and 128 lanes, by Verilator and slang
 lint:
 	@mkdir -p $(BUILD_DIR); failed=0; \
 	for lanes in $(LINT_LANES); do \
