@@ -57,9 +57,13 @@ by their folder in ``dv/eq/unit`` and the test inside it. A check marked
      - Taps sit around a fixed even centre ``C = (TAPS_MAX - 1) / 2``,
        ``NTAPS`` selects a window symmetric about it, and the update
        subtracts the gradient.
-     - planned: ``top:ntaps_narrow`` (a converged filter narrowed in
-       ``NTAPS``), ``top:identity`` (pass-through at every ``LANES``) and
-       ``perf:acquisition``
+     - ``top:ntaps_narrow`` (a filter converged by constant modulus and
+       radius-directed updates, then narrowed in ``NTAPS``, bit-true at
+       ``LANES`` 8 and 16), ``top:identity`` (every output symbol checked
+       against the even input sample it passes, at ``LANES`` 8 and 16, and
+       in the model self-test at every ``LANES``); planned:
+       ``perf:acquisition`` and the SNR of the narrowed filter against the
+       static target
    * - E4
      - The blind errors do not see the relative phase of the two outputs, so
        ``J`` drifts along ``diag(e^{j psi}, e^{-j psi})``. When the relative
@@ -78,9 +82,11 @@ by their folder in ``dv/eq/unit`` and the test inside it. A check marked
      - medium
      - The history starts at zero with a flag that reset clears, and the
        delay line of the gradient samples is qualified the same way.
-     - planned: ``top:reset`` (reset in mid-traffic with a beat in the first
-       cycle after release), random initial state in every testbench build,
-       and later the gate-level X check
+     - ``top:reset`` (reset in mid-traffic with a beat and an APB access in
+       the first cycle after release, compared with the model started at
+       that beat), the ``ingress`` unit test (zero history after reset and
+       after resets in mid-traffic), and random initial state in every
+       testbench build; planned: the gate-level X check
    * - E6
      - The specification clears ``COMMIT`` and ``INIT`` in the cycle of the
        mark and lets a write take effect at the end of its cycle, but does
@@ -118,4 +124,4 @@ by their folder in ``dv/eq/unit`` and the test inside it. A check marked
        document now gives this timing for the engine.
      - ``regs`` unit test ``init_flow`` (``STATUS`` read in every cycle, an
        engine stand-in serving 0, 1, 3 and 20 cycles after the beat
-       arrives), and planned: ``top:init_status``
+       arrives), and ``top:init_status`` at ``LANES`` 8 and 16
