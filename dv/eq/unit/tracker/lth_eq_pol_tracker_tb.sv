@@ -109,6 +109,7 @@ module lth_eq_pol_tracker_tb #(
   int amp_mode;
   int cfg_mode;
   int commit_percent;
+  int reset_period;
   bit signal_cm;
   int fixed_mu_j;
   real rot_theta;
@@ -502,6 +503,10 @@ module lth_eq_pol_tracker_tb #(
     reset_all();
     beats_left = beats;
     while (beats_left > 0) begin
+      // Reset with beats in flight: none of them may come out afterwards
+      if (reset_period > 0 && beats_in >= reset_period) begin
+        reset_all();
+      end
       // Outputs of the last edge first, then the next inputs
       check_outputs();
       drive_cycle(beats_left);
@@ -550,6 +555,7 @@ module lth_eq_pol_tracker_tb #(
     cfg_mode = mode;
     commit_percent = commit;
     signal_cm = cm;
+    reset_period = 0;
   endtask
 
   initial begin
@@ -586,6 +592,10 @@ module lth_eq_pol_tracker_tb #(
       // Any step size: J clamps and the output saturates
       set_test(20, 1, 4, 1, 5, 1'b0);
       run_test("clamp", beats);
+      // Resets while beats, steps and blocks are in flight
+      set_test(20, 0, 5, 0, 6, 1'b0);
+      reset_period = 137;
+      run_test("reset_in_flight", beats);
       // Constant-modulus signal through a polarization rotation
       set_test(20, 1, 0, 2, 1, 1'b1);
       run_test("constant_modulus", beats);
