@@ -411,6 +411,7 @@ module lth_eq_tb_top #(
     int sym[SYM_WORDS];
     int regs[15];
     bit pending;
+    bit took_init;
     expect_t entry;
 
     for (int p = 0; p < 2; p++) begin
@@ -420,9 +421,11 @@ module lth_eq_tb_top #(
       end
     end
 
+    took_init = 0;
     if (ctrl_commit && !marked_inside()) begin
       cfg_words(shadow, words);
       lth_eq_model_commit(words, int'(ctrl_init));
+      took_init = ctrl_init;
       ctrl_commit = 0;
       ctrl_init = 0;
       marked_cycle = cycle;
@@ -431,8 +434,10 @@ module lth_eq_tb_top #(
       if (verbose) $display("[%0d] commit taken by beat %0d", cycle, accepted);
     end
 
+    // A marked beat that ends a period serves its own initialization, and
+    // STATUS shows it pending until that beat reaches the engine
     lth_eq_model_regs(regs);
-    pending = regs[13] != 0;
+    pending = regs[13] != 0 || took_init;
     lth_eq_model_push(smp, sym);
     lth_eq_model_regs(regs);
     if (pending && regs[13] == 0) init_served_cycle = cycle;
