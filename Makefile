@@ -103,8 +103,14 @@ synth-lane:
 gate:
 	scripts/gate_check.sh $(BUILD_DIR)/gate
 
+# Each block's table runs on its own and closes with its own summary. Both
+# run even when the first fails.
 mutants:
-	scripts/mutants.sh $(BUILD_DIR)/mutants
+	@status=0; \
+	scripts/mutants.sh $(BUILD_DIR)/mutants || status=1; \
+	MUTANTS_TABLE=dv/eq/mutants/mutants.tsv MUTANTS_UNITS_FILE=dv/eq/mutants/units.txt \
+	  MUTANTS_LABEL="mutants eq" scripts/mutants.sh $(BUILD_DIR)/mutants_eq || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

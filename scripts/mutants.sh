@@ -7,19 +7,10 @@
 # also run once unmutated, and a row whose test fails there is not run at all.
 set -uo pipefail
 
-# One job: copy, plant, run and leave a verdict beside the logs
-run_one() {
-  local name file line old new test dir status start
-  IFS=$'\x1f' read -r name file line old new test <<<"$1"
-  dir=$MUTANTS_OUT/$name
-  mkdir -p "$dir"
-  start=$(date +%s)
-  cd "$MUTANTS_ROOT" || exit 1
-  cp -a rtl dv scripts sw Makefile "$dir/"
-
-  # Plant the fault, or report the line gone
-  if [ -n "$file" ]; then
-    if ! python3 - "$dir/$file" "$line" "$old" "$new" >"$dir/plant.log" 2>&1 <<'EOF'; then
+# Puts the new text on the row's line, or on the one line that still holds the
+# old text if it has moved
+plant() {
+  python3 - "$@" <<'EOF'
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 try:
@@ -38,6 +29,21 @@ text = lines[target - 1]
 lines[target - 1] = text[: len(text) - len(text.lstrip())] + new
 open(path, "w").write("\n".join(lines))
 EOF
+}
+
+# One job: copy, plant, run and leave a verdict beside the logs
+run_one() {
+  local name file line old new test dir status start
+  IFS=$'\x1f' read -r name file line old new test <<<"$1"
+  dir=$MUTANTS_OUT/$name
+  mkdir -p "$dir"
+  start=$(date +%s)
+  cd "$MUTANTS_ROOT" || exit 1
+  cp -a rtl dv scripts sw Makefile "$dir/"
+
+  # Plant the fault, or report the line gone
+  if [ -n "$file" ]; then
+    if ! plant "$dir/$file" "$line" "$old" "$new" >"$dir/plant.log" 2>&1; then
       echo "gone $(($(date +%s) - start))" >"$dir/verdict"
       return 0
     fi
@@ -81,7 +87,9 @@ root=$(pwd)
 out=$(realpath -m "${1:-build/mutants}")
 table=${MUTANTS_TABLE:-dv/cpr/mutants/mutants.tsv}
 units_file=${MUTANTS_UNITS_FILE:-dv/cpr/mutants/units.txt}
-waivers=${MUTANTS_WAIVERS:-dv/cpr/mutants/waivers.txt}
+waivers=${MUTANTS_WAIVERS:-$(dirname "$table")/waivers.txt}
+# Prefix of the closing lines, so that each block's summary can be told apart
+label=${MUTANTS_LABEL:-mutants}
 jobs=${MUTANTS_JOBS:-$(nproc 2>/dev/null || echo 2)}
 export MUTANTS_BUILD_JOBS=${MUTANTS_BUILD_JOBS:-2}
 export MUTANTS_TIMEOUT=${MUTANTS_TIMEOUT:-600}
@@ -176,9 +184,9 @@ export MUTANTS_OUT=$out
 # The top-level and tracker runs are the longest, so they start first
 began=$(date +%s)
 [ "$report_only" = 0 ] && {
-  grep -F 'dv/cpr/tb' "$jobs_file"
-  grep -F 'dv/cpr/unit/tracker' "$jobs_file"
-  grep -vF -e 'dv/cpr/tb' -e 'dv/cpr/unit/tracker' "$jobs_file"
+  grep -E 'dv/[a-z]+/tb' "$jobs_file"
+  grep -E 'dv/[a-z]+/unit/tracker' "$jobs_file"
+  grep -vE -e 'dv/[a-z]+/tb' -e 'dv/[a-z]+/unit/tracker' "$jobs_file"
 } | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} "$0" --one {}
 
 # Baseline verdicts
@@ -238,14 +246,30 @@ for id in "${ids[@]}"; do
 done
 
 # A waived survivor with a proof in the table's proofs folder stands only if
-# the proof passes
+# the proof passes. An sby proof reads the unmutated RTL. An eqy proof compares
+# gold/rtl, the unmutated RTL, with gate/rtl, a copy with the row's fault.
 proofs=$(dirname "$table")/proofs
 proved=0
 for id in "${!waived[@]}"; do
-  [ -f "$proofs/$id.sby" ] || continue
+  [ -f "$proofs/$id.sby" ] || [ -f "$proofs/$id.eqy" ] || continue
   start=$(date +%s)
-  (cd "$proofs" && TMPDIR=${TMPDIR:-/tmp} timeout "$MUTANTS_PROOF_TIMEOUT" \
-    sby -f -d "$out/proof_$id" "$id.sby") >"$out/proof_$id.log" 2>&1
+  if [ -f "$proofs/$id.sby" ]; then
+    (cd "$proofs" && TMPDIR=${TMPDIR:-/tmp} timeout "$MUTANTS_PROOF_TIMEOUT" \
+      sby -f -d "$out/proof_$id" "$id.sby") >"$out/proof_$id.log" 2>&1
+  else
+    rm -rf "$out/eqy_$id"
+    mkdir -p "$out/eqy_$id/gold" "$out/eqy_$id/gate"
+    cp -a rtl "$out/eqy_$id/gold/"
+    cp -a rtl "$out/eqy_$id/gate/"
+    cp "$proofs/$id.eqy" "$out/eqy_$id/"
+    row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+    IFS=$'\t' read -r _ _ pfile pline _ pold pnew _ <<<"$row"
+    if [ -n "$row" ] && plant "$out/eqy_$id/gate/$pfile" "$pline" "$pold" "$pnew" \
+      >"$out/proof_$id.log" 2>&1; then
+      (cd "$out/eqy_$id" && TMPDIR=${TMPDIR:-/tmp} timeout "$MUTANTS_PROOF_TIMEOUT" \
+        eqy -f -d "$out/proof_$id" "$id.eqy") >>"$out/proof_$id.log" 2>&1
+    fi
+  fi
   status=$(cut -d' ' -f1 "$out/proof_$id/status" 2>/dev/null)
   if [ "$status" = PASS ]; then
     echo "$id waiver proof passed, $(($(date +%s) - start))s"
@@ -257,8 +281,8 @@ for id in "${!waived[@]}"; do
 done
 
 # The closing line must not read as a test runner's "N passed, N failed"
-echo "mutants: wall time $(($(date +%s) - began)) s on $jobs jobs"
-summary="mutants: $killed killed, $survived survived (${#waived_rows[@]} waived"
+echo "$label: wall time $(($(date +%s) - began)) s on $jobs jobs"
+summary="$label: $killed killed, $survived survived (${#waived_rows[@]} waived"
 if [ "$proved" -eq "${#waived_rows[@]}" ]; then
   summary+=" with a passing proof)"
 else

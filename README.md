@@ -86,7 +86,7 @@ be on the path.
 | `make test` | Model self-test, unit testbenches, and the top-level and performance tests at `LANES = 16`, `4` and `128` in all four builds; the top-level and performance tests of a build share one binary, and the `LANES = 128` builds verilate each per-lane block once (`dv/cpr/tb/hier.vlt`) |
 | `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover groups, merged over the unit tests and the top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, suites in `dv/cpr/coverage/suites.txt`, exclusions in `dv/cpr/coverage/exclusions.txt`) |
 | `make formal` | The SymbiYosys proofs of `doc/cpr/formal.rst`, every proof and task side by side |
-| `make mutants` | The 30 planted faults of `dv/cpr/mutants/mutants.tsv` against their tests, and the proof behind the one waived row. The closing line counts killed, survived and waived rows |
+| `make mutants` | The 30 planted faults of `dv/cpr/mutants/mutants.tsv` and then the 30 of `dv/eq/mutants/mutants.tsv` against their tests, and the proofs behind the waived rows. Each block closes with its own line counting killed, survived and waived rows, the equalizer's beginning `mutants eq:`, and the target fails if either block has an unwaived row |
 | `make synth` | Synthesis of `lth_cpr` at `LANES = 128` on ASAP7, one run for each distinct module, and timing at the slow corner, 480 MHz, from the leaves up to the top with each module's children replaced by their extracted timing models (not in CI; `SYNTH_PARAMS=HAS_ML=0` and so on select a reduced build) |
 | `make synth-flat` | Flat synthesis and timing of `lth_cpr` at `LANES = 4` in the four builds, jobs in `syn/synth_jobs.txt` (not in CI) |
 | `make synth-lane` | One-lane synthesis and timing of the datapath blocks (not in CI) |
