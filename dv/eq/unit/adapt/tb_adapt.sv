@@ -259,12 +259,18 @@ module tb_adapt;
     return init_wait;
   endfunction
 
+  // Every commit before the first period end after a reset turns adaptation
+  // on with a small step, so that this period end updates the taps from all
+  // that was accumulated since the reset
+  bit adapt_after_reset;
+
   // Period end of beat k: update or initialization, window, transform
   function automatic void period_end(bit init, bit adapt_h, int mu_h, int ntaps);
     bit time_clamp;
     bit transform;
 
     period_ends++;
+    adapt_after_reset = 1'b0;
     time_clamp = 1'b0;
     transform  = init || adapt_h;
     for (int f = 0; f < FILTERS; f++) begin
@@ -474,6 +480,11 @@ module tb_adapt;
     if (tracker_adapt_valid && int'($urandom_range(999)) < (wild ? 2 : 1) * mark_rate) begin
       tracker_adapt_mark = 1'b1;
       in_cfg = draw_cfg();
+      if (adapt_after_reset) begin
+        in_cfg.adapt_h = 1'b1;
+        in_cfg.init = 1'b0;
+        in_cfg.mu_h = MU_W'($urandom_range(14, 18));
+      end
     end else begin
       tracker_adapt_mark = tracker_adapt_valid ? 1'b0 : tracker_adapt_mark;
       in_cfg = draw_cfg();
@@ -637,6 +648,7 @@ module tb_adapt;
     model_reset();
     rst_n = 1'b1;
     resets++;
+    adapt_after_reset = 1'b1;
   endtask
 
   initial begin
