@@ -270,7 +270,12 @@ for id in "${!waived[@]}"; do
         eqy -f -d "$out/proof_$id" "$id.eqy") >>"$out/proof_$id.log" 2>&1
     fi
   fi
-  status=$(cut -d' ' -f1 "$out/proof_$id/status" 2>/dev/null)
+  # sby writes its verdict into a status file, eqy names an empty file after it
+  if [ -f "$proofs/$id.sby" ]; then
+    status=$(cut -d' ' -f1 "$out/proof_$id/status" 2>/dev/null)
+  else
+    status=$(cd "$out/proof_$id" 2>/dev/null && ls PASS FAIL ERROR 2>/dev/null | head -n 1)
+  fi
   if [ "$status" = PASS ]; then
     echo "$id waiver proof passed, $(($(date +%s) - start))s"
     [[ " ${waived_rows[*]} " == *" $id "* ]] && proved=$((proved + 1))
