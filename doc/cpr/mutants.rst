@@ -120,9 +120,11 @@ testbench's ``l8_no_tracker``, and m22 runs the stage-2 testbench's ``no_ml``.
 Running
 -------
 
-``make mutants`` calls ``scripts/mutants.sh build/mutants``. Only the rows of
-units listed in ``dv/cpr/mutants/units.txt`` run. A unit joins that list in the
-change where its own tests first pass, without waiting for the top level.
+``make mutants`` calls ``scripts/mutants.sh build/mutants`` and then runs the
+equalizer's table in the same way, as its Mutants document describes. Only the
+rows of units listed in ``dv/cpr/mutants/units.txt`` run. A unit joins that
+list in the change where its own tests first pass, without waiting for the top
+level.
 
 For every row the script copies ``rtl``, ``dv``, ``scripts``, ``sw`` and the
 Makefile into ``build/mutants/<id>``, checks that the old text is still on the

@@ -1,0 +1,162 @@
+Mutants
+=======
+
+The equalizer's mutants are deliberate test bugs. Each row of
+``dv/eq/mutants/mutants.tsv`` changes one operator on one line of a unit's RTL,
+and ``make mutants`` plants that fault in a copy of the repository and runs the
+row's test there. A test that still passes with the fault in place has a hole.
+The faults exist only in those copies and are never part of the product, and
+the RTL is never switched, parameterized or weakened to make a fault easier to
+catch.
+
+The table holds 30 rows, 15 on control lines and 15 on datapath lines, with at
+least three in each of the six units. It was committed before it was ever run.
+A row is removed only when its mutant does not build or its line has gone from
+the RTL, and a later draw only adds rows under new ids.
+
+Drawing
+-------
+
+The rows were drawn by ``scripts/mutants_draw.py --block eq`` from
+``dv/eq/mutants/draw.txt``, which holds the seed, the row counts and the unit
+minimum, the units with their files, and the test of each unit. The candidate
+lines, the control and datapath classes, the shuffle and the operator list are
+those of the phase recovery, described in the section Drawing of the phase
+recovery's Mutants document. The twiddle table and the packages are not unit
+files.
+
+========= ==================================================================================
+Unit      Files
+========= ==================================================================================
+ingress   ``lth_eq_ingress.sv``
+fft       ``lth_eq_fft.sv``, ``lth_eq_fft_column.sv``, ``lth_eq_fft_butterfly.sv``
+filter    ``lth_eq_filter.sv``, ``lth_eq_filter_bin.sv``
+tracker   ``lth_eq_pol_tracker.sv``, ``lth_eq_tracker_lane.sv``, ``lth_eq_tracker_loop.sv``,
+          ``lth_eq_sum_tree.sv``, ``lth_eq_monitor.sv``
+adapt     ``lth_eq_adapt.sv``, ``lth_eq_adapt_acc.sv``, ``lth_eq_adapt_dft.sv``
+regs      ``lth_eq_regs.sv``, ``lth_eq_regs_stats.sv``
+========= ==================================================================================
+
+Tests
+-----
+
+Every row names one quick run of its unit's own testbench, with one build and
+one seed. The unit Makefiles take their variant lists from the command line, so
+``make test`` in a unit folder is unchanged. The transform's testbench builds
+one direction at a time, and the offset product of the butterfly serves only
+the inverse, so a line holding ``offset.`` runs the inverse build instead.
+
+============ ======================================================================
+Unit         Test of the row
+============ ======================================================================
+ingress      ingress testbench, ``LANES = 4``, seed 1
+fft          transform testbench, 32 points forward, or 16 points inverse for the
+             offset product
+filter       filter testbench, ``LANES = 4``
+tracker      tracker testbench, ``l4``
+adapt        tap engine testbench, ``LANES = 4``, seed 1, and the accumulator clamp
+             bench
+regs         register testbench, ``lanes4``
+============ ======================================================================
+
+Running
+-------
+
+``make mutants`` runs the phase recovery's table into ``build/mutants`` and then
+this table into ``build/mutants_eq``, with ``MUTANTS_TABLE``,
+``MUTANTS_UNITS_FILE`` and ``MUTANTS_LABEL`` set for the equalizer. Each block
+ends with its own closing line, the equalizer's beginning with ``mutants eq:``.
+The target runs both blocks even when the first fails, and it fails if either
+block has an unwaived row. Only the rows of units listed in
+``dv/eq/mutants/units.txt`` run, and all six units are listed. The verdicts are
+those of the phase recovery. A row is killed when its test builds, runs and
+fails, including by an assertion or a testbench watchdog. A build error, a
+wall-clock time-out or an unmutated test that fails gives no verdict and counts
+as unwaived.
+
+Results
+-------
+
+The committed table was run in full by ``make mutants`` on a shared machine
+with 8 cores, two rows at a time (``MUTANTS_JOBS=2``). The equalizer's share
+took 1,124 s of wall time, the 52 s of its waiver proof included, after the
+phase recovery's 402 s. Every row built and found its text at its line, no row
+timed out, and every unmutated test passed. The closing line was
+``mutants eq: 29 killed, 1 survived (1 waived with a passing proof), 0 unwaived``.
+
+======== ==== ====== ======== ===========
+Unit     Rows Killed Survived No verdict
+======== ==== ====== ======== ===========
+ingress  3    3      0        0
+fft      3    3      0        0
+filter   3    3      0        0
+tracker  13   12     1        0
+adapt    4    4      0        0
+regs     4    4      0        0
+======== ==== ====== ======== ===========
+
+=== ======= =============================== ======== ====================================================== ================ =======
+Row Unit    Line                            Class    Fault                                                  Result           Seconds
+=== ======= =============================== ======== ====================================================== ================ =======
+m01 ingress ``lth_eq_ingress.sv:42``        control  reset value of ``valid_s1`` ``1'b0`` to ``1'b1``       killed           9
+m02 ingress ``lth_eq_ingress.sv:47``        datapath ``history_s1`` set to ``1'b0`` instead of ``1'b1``     killed           8
+m03 ingress ``lth_eq_ingress.sv:73``        control  ``&`` to ``|`` in the mark                             killed           7
+m04 fft     ``lth_eq_fft_butterfly.sv:130`` datapath ``width - 1`` to ``width + 1`` in the offset           killed           11
+m05 fft     ``lth_eq_fft_butterfly.sv:203`` datapath ``>>>`` to ``>>`` in the forward rounding              killed           14
+m06 fft     ``lth_eq_fft_column.sv:46``     control  ``&`` to ``|`` in the mark pipeline                    killed           11
+m07 filter  ``lth_eq_filter.sv:66``         datapath ``&`` to ``|`` in the swap arming                      killed           9
+m08 filter  ``lth_eq_filter.sv:84``         control  reset value of ``armed_q`` to ``1'b1``                 killed           9
+m09 filter  ``lth_eq_filter_bin.sv:39``     datapath ``&`` to ``|`` in the bit reversal                     killed           11
+m10 tracker ``lth_eq_monitor.sv:142``       datapath ``power_delay_sum[1]`` to ``[1+1]``                    killed           64
+m11 tracker ``lth_eq_monitor.sv:197``       datapath reset of ``acc_xcorr[0]`` to ``[0+1]``                 killed           62
+m12 tracker ``lth_eq_monitor.sv:218``       control  ``&`` to ``|`` in ``total_valid``                      killed           59
+m13 tracker ``lth_eq_monitor.sv:246``       datapath ``+`` to ``-`` in the error scaling                    killed           57
+m14 tracker ``lth_eq_monitor.sv:284``       control  reset value of ``monitor_regs_xcorr_high`` to ``1'b1`` killed           61
+m15 tracker ``lth_eq_tracker_lane.sv:62``   datapath ``>>>`` to ``>>`` in the output rounding               survived, waived 66
+m16 tracker ``lth_eq_tracker_lane.sv:134``  datapath ``+`` to ``-`` in the rotation sum                     killed           63
+m17 tracker ``lth_eq_tracker_lane.sv:163``  datapath ``sym_im[1]`` to ``[1+1]``                             killed           57
+m18 tracker ``lth_eq_tracker_lane.sv:187``  datapath ``-`` to ``+`` in the cross term                       killed           58
+m19 tracker ``lth_eq_tracker_loop.sv:94``   datapath ``(J_W + 1)'`` to ``(J_W - 1)'``                       killed           59
+m20 tracker ``lth_eq_tracker_loop.sv:166``  control  ``beat_valid[0]`` to ``[0+1]`` in the queue pop        killed           63
+m21 tracker ``lth_eq_tracker_loop.sv:187``  control  ``+`` to ``-`` in the queue write pointer              killed           70
+m22 tracker ``lth_eq_tracker_loop.sv:394``  datapath unary ``-`` to ``+`` in the norm update                killed           66
+m23 adapt   ``lth_eq_adapt.sv:228``         control  reset value of ``valid_s1`` to ``1'b1``                killed           212
+m24 adapt   ``lth_eq_adapt_dft.sv:67``      control  ``clamped`` preset ``1'b1`` to ``1'b0``                killed           210
+m25 adapt   ``lth_eq_adapt_dft.sv:201``     control  reset value of ``run_d3`` to ``1'b1``                  killed           197
+m26 adapt   ``lth_eq_adapt_dft.sv:210``     control  ``&`` to ``|`` in ``out_sat``                          killed           199
+m27 regs    ``lth_eq_regs.sv:229``          control  ``==`` to ``!=`` in ``select_mon``                     killed           14
+m28 regs    ``lth_eq_regs.sv:258``          control  ``&`` to ``|`` in ``write_irq_mask``                   killed           14
+m29 regs    ``lth_eq_regs.sv:259``          control  ``&`` to ``|`` in ``write_adapt``                      killed           12
+m30 regs    ``lth_eq_regs.sv:348``          datapath ``&`` to ``|`` in ``init_travelling``                  killed           11
+=== ======= =============================== ======== ====================================================== ================ =======
+
+The tracker rows take about a minute each and the tap engine rows over three
+minutes, most of it in the accumulator clamp bench, which runs with every tap
+engine row although it reads only ``lth_eq_adapt_acc.sv``. The other rows take
+8 to 16 seconds. The share is therefore well above five minutes at two rows a
+time, and it would shrink most by running the clamp bench only for rows of the
+accumulator.
+
+Survivors
+---------
+
+Row m15 changes the arithmetic shift in the output rounding of the tracker
+lane to a logical one. The shifted sum is cast to ``ROUND_W``, which is
+``WIDE_W - ROTATE_SHIFT`` bits, so the cast drops exactly the bits that the
+two shifts fill differently. The mutant is equivalent for every input, and it
+is waived in ``dv/eq/mutants/waivers.txt``. ``dv/eq/mutants/proofs/m15.eqy``
+proves it with eqy. ``scripts/mutants.sh`` copies the RTL twice, plants the
+row's fault in the second copy and proves the lane module of the two copies
+equivalent, which takes about a minute. A proof that does not pass
+fails the run. As a check of the proof itself, the same setup with the
+rounding bias subtracted instead of added fails. m15 is the only waived row.
+
+Row m23 makes the first valid of the tap engine's error pipeline reset high,
+so one stale beat enters the correlation accumulators after every reset. The
+testbench's single reset was followed by commits that left adaptation off or
+initialized the taps, which discard the accumulators, so the beat never
+reached a tap and the row survived its first run. Every commit before the
+first period end after a reset now turns adaptation on with a step shift of 14
+to 18, so that period end updates the taps from everything accumulated since
+the reset, and the testbench's model shows the stale beat. The unmutated
+testbench passes at all three widths and seeds, and the row is killed.
