@@ -159,24 +159,17 @@ be on the path.
 
 ## Measured results
 
-Every top-level test compares every output beat bit for bit with the C++
-reference model in `dv/cpr/model` and checks the latency rule on every beat.
+Every top-level test of either block compares every output beat bit for bit
+with the block's C++ reference model and checks the latency on every beat.
 Unless a row says otherwise, the figures below were measured by the target
-named in the row in one run of `.ci/run` on this revision's RTL and tests.
-The commits after that run change the README, the way `dv/cpr/tb/perf.mk` maps a
-build to its testbench variant, and the start and stop of two tracker tests.
-Seven performance cases over the four builds (on that run's binaries) and
-`trk_lock80`, `trk_lock_thr` and `trk_scaled_pos` were run again after them
-with the same verdicts.
+named in the row in one run of `.ci/run` on a clean clone with an empty HOME
+(2,950 s on 8 cores, with a run of `make mutants` beside it for half of that
+time). That clone lacked the last commits of this revision, which add the
+equalizer's mutant table to `make mutants`, start three equalizer unit tests
+earlier in the test pool, check for `eqy` in `.ci/run` and change this
+README. `make mutants` was run again on the final revision.
 
-The stage-1 term changed after that, to a 14-iteration polar CORDIC and a
-256-point table corrected to first order (see the architecture document). On
-the new RTL we ran `make lint`, `make elab` and `make formal`, every unit
-test and the model self-test, the top-level tests at `LANES = 16` and `4`,
-and the `LANES = 128` top-level and performance tests of all four builds, each
-with its own target. The rows of these targets give the new figures.
-Coverage, the mutants, the gate-level checks, the layouts and `.ci/run` as a
-whole were not run again.
+### Phase recovery
 
 | Check | Result |
 | --- | --- |
@@ -186,12 +179,12 @@ whole were not run again.
 | Unit testbenches and model self-test (`make test`) | 154 of 154 pass (model 23, registers 70, tracker 30, unwrapper 9, slip 8, stage 2 6, window sum 6, stage 1 2) |
 | Performance tests (`make test`, tables below) | 17 of 17 pass in the default build, 11 of 11 in the build without cross slicing and 17 of 17 in the build without the tracker; the build without the ML stage passes 11 of 17, and its 6 misses are known failures |
 | Latency, checked on every beat of every top-level test (`make test`) | 54 cycles (`LATENCY`) with continuous input |
-| Proofs (`make formal`) | 14 of 14 tasks pass, all unbounded; times and methods in `doc/cpr/formal.rst` |
-| Line coverage of `rtl/` (`make coverage`) | 555 of 555 (100%) |
-| Branch coverage of `rtl/` (`make coverage`) | 424 of 428 (99.1%) |
+| Proofs (`make formal`) | 14 of 14 tasks pass, all unbounded; methods in `doc/cpr/formal.rst`. The longest, `copies_stage1`, took 157 s |
+| Line coverage of `rtl/cpr` and `rtl/common` (`make coverage`) | 554 of 554 (100%) |
+| Branch coverage of `rtl/cpr` and `rtl/common` (`make coverage`) | 424 of 428 (99.1%) |
 | Test plan cover bins (`make coverage`) | 61 of 62; `CNT_SAT` is a known miss |
-| Mutants (`make mutants`) | 29 of 30 killed; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/cpr/mutants.rst`) |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | passed in 83 minutes (4,977 s), with a layout, two synthesis jobs and other test runs beside it (see known issues) |
+| Mutants (`make mutants`) | 29 of 30 killed; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/cpr/mutants.rst`). On the final revision the phase recovery's share took 385 s on 2 jobs |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | passed in 49 minutes (2,950 s), with `make mutants` running beside it for 29 minutes. Earlier revisions took 54 to 83 minutes with layouts and synthesis beside them. The test pool took 36 minutes, paced by the `LANES = 128` builds (10 to 17 minutes each), the equalizer's transform test (18 minutes) and its tracker test, which started last and took 11 minutes (the pool now starts it with the long poles) |
 | Gate-level checks (`make gate`) on the 439,356-cell netlist of the default build at `LANES = 4` | both flop types used match the platform's models, `mods` seed 2 passes with 382 beats compared against the model, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X. The netlist was synthesized from this revision's RTL without the elaboration check of `LANES`, which adds no logic (27 minutes, the whole run 50 minutes and 4.7 GB), and the checks were run again on it with this revision's scripts (`GATE_PREBUILT`, 20 minutes). The gate flow maps each module on its own without the flow's adder map and flattens the result, so it has fewer cells than job `cpr_default_4` |
 
 Verilator instruments blocks of statements and the arms of `if` and `?:`, but
@@ -408,10 +401,25 @@ span every lane. Its worst WC setup path runs through the pilot vote of one
 polarization in `lth_slip_scan` (vote to slip count, cycle 49 to 50), and
 its detailed route peaked at 13.9 GB.
 
+### Equalizer
+
+| Check | Result |
+| --- | --- |
+| Top-level tests at `LANES = 8` and 16 (`make test`) | 26 of 26 pass bit-true, 62,646 output beats compared: `regs`, `identity`, `static_cma`, `static_rd`, `sw_taps`, `sop_fast`, `gaps`, `reset`, `ntaps_narrow`, `commits`, `ring_ntaps`, `extremes` and `init_status` at each size |
+| Latency, checked on every beat of every top-level test (`make test`) | 21 cycles at `LANES = 8` and 25 at 16, as the latency table of `doc/eq/architecture.rst` gives them (37 at 128) |
+| Identity filter (`make test`) | every output symbol of `identity` equals the even input sample it passes, checked against the driven input beside the model; the model self-test checks the same at every `LANES` from 4 to 128 |
+| Unit testbenches and model self-test (`make test`) | 105 of 105 pass (transforms 12, filter and fold 2, tracker 21, tap engine 10, ingress 9, registers 42, model 9), each against its own reference of the specification |
+| Lint (`make lint`) | clean at `LANES = 8`, 16 and 128 in Verilator and slang |
+| Elaboration (`make elab`) | clean at `LANES = 8`, 16 and 128; at 128 Yosys took 354 s and peaked at 14.2 GB (run outside CI on this revision's RTL) |
+| Mutants (`make mutants`, final revision) | 29 of 30 killed; m15 survives and is waived as equivalent, proved by `eqy` (`doc/eq/mutants.rst`). The equalizer's share took 1,338 s on 2 jobs |
+| Blind acquisition, informative (`static_cma`, `static_rd`, `make test`) | QPSK at an Es/N0 of 18 dB with a 0.3-symbol differential group delay: 15.3 dB after constant modulus at both sizes. 16QAM at 24 dB: 20.3 to 20.4 dB after constant modulus, then 20.9 to 21.1 dB after radius-directed updates. The tests require 4 dB of the channel; these are not the specification's targets |
+| Norm of `J` (`make -C dv/eq/unit/tracker long`, outside CI) | `LANES = 8`, 200,000 beats of constant modulus through a fixed rotation at `MU_J = 14`, the largest step that converged: the squared norm of `(a, b)` stayed within 0.291 of 1 over the run and within 0.135 over its second half |
+
 ## Known issues
 
 Failing tests stay in the suite and are listed in
-`dv/cpr/tests/known_failures.txt`, so that they do not fail CI. A listed test that
+`dv/cpr/tests/known_failures.txt` or `dv/eq/tests/known_failures.txt`, so
+that they do not fail CI. A listed test that
 passes, or a listed bin that is hit, fails the run until its line is removed.
 
 | Issue | Reason or best figure |
@@ -425,12 +433,16 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
 | Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`). Yosys proves each of the 40 gate functions used equal to the platform's Verilog model first. Each flop type used is simulated beside the platform's model in Icarus through every change of one input from every state the model reaches, and then replayed in Verilator against the model's trace (`scripts/gate_flop_check.sh`). That check uses 0 and 1 only, with no X or Z input, no simultaneous input changes, no timing checks and no start from X. The reset check in Icarus uses the unmodified models |
 | Lock indication at narrow `LANES` | the reset `LOCK_THR` fits `LANES = 128` only. The specification's section Link settings has software set `1875 * LANES / 8` (937 at 4 lanes, 3,750 at 16), which `trk_lock_thr` checks at 16 and 4 lanes against held offsets. Lock under phase noise at narrow `LANES` is not tested; scaled from the 128-lane figures (not measured), the 16QAM block average at `LANES = 4` has a standard deviation about as large as the scaled threshold, so `LOCK` will drop in many blocks there. `trk_lock80` still uses the reset value at `LANES = 16` |
-| CI takes longer than its half-hour aim | `.ci/run` on a clean clone with an empty HOME took 83 minutes on 8 cores, with the slip corrector's layout (13.9 GB), two synthesis jobs and other test runs beside it; earlier revisions took 54 to 65 minutes on a quieter machine. The four `LANES = 128` testbench builds took 23 to 44 minutes each in that run and set the pace, and the performance cases of the three reduced builds add about 10 minutes of runs. Coverage and the proofs run side by side (10 minutes together) |
+| CI takes longer than its half-hour aim | `.ci/run` on a clean clone with an empty HOME took 49 minutes on 8 cores with both blocks, with `make mutants` running beside it for 29 minutes; earlier revisions of the phase recovery alone took 54 to 83 minutes on loaded machines. The `LANES = 128` builds of the phase recovery (10 to 17 minutes each), the equalizer's transform test (18 minutes, most of it the 512-point build) and its elaboration at `LANES = 128` alone (6 minutes) set the pace, and the equalizer's mutants take 22 minutes on two jobs beside the tests, most of it the tap engine rows, whose test also runs the accumulator clamp bench |
 | Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the `LANES = 16` tests start 0.1% beyond the specified range, and the `LANES = 4` tests at 27,307 |
 | Windows one symbol longer than the operating points | the reference documents give N1 = 16, 60, 50 and 220, and a centered window must be odd, so the specification's Link settings and the tests use 17, 61, 51 and 221 |
 | Latency across gaps | with continuous input every beat leaves 54 cycles after it entered, but the last two beats before a gap in `in_valid` wait for the gap to end, because both windows are centered and need the symbols after them |
 | The m22 waiver is proved by SymbiYosys, not eqy | eqy did not finish within five minutes, and matches state by name, so the equality of the two valid copies that makes m22 equivalent cannot be seen by its partitions |
 | Tracker pull-in tests at `LANES = 4` need the scaled gains | pull-in at four lanes runs as `trk_scaled_pos` and `trk_scaled_neg` with the specification's rule (`KI = 8`, `KP = 0`, 6,400 beats, from +/-27,307). `trk_pullin_pos` and `_neg` run at `LANES = 16` only, because their gains become `KI = 6`, `KP = 3` at four lanes, where the proportional path passes the noisy slope of 4 symbols into W (W at 28,704, 24,678 and -25,565 after 1,600 beats for seeds 61, 12 and 13, `make -C dv/cpr/tb run VARIANT=l4_noml`) |
 | One serial slip vote for the proof and the checker | `slip_vote_formal.sv` and `lth_slip_scan_checker.sv` now share `lth_slip_vote_serial.sv`, so a fault in that reference would no longer show as a disagreement between two copies |
-| Known-failure list | only the top-level, full-width and performance suites and the cover bins can be listed, because a line must name a case in `dv/cpr/tests/cases`; a failing unit or model test cannot be listed and fails CI |
+| Known-failure list | only the top-level, full-width and performance suites and the cover bins can be listed, because a line must name a case in `dv/cpr/tests/cases` or `dv/eq/tests/cases`; a failing unit or model test cannot be listed and fails CI |
 | The tracker copy proof has no simulation form | `copies_tracker` compares two trackers side by side; in simulation only the marked preload is asserted |
+| The equalizer's `LANES = 128` testbench has not run | Verilator turns the fully parallel 512-point transforms into about 400 MB of C++, and 16 of its 199 files compiled in 12 minutes on 4 cores, so one build takes hours. The `LANES = 128` design passes `make lint-eq-128` and `make elab-eq-128`, but the bit-true test `l128 short` of `dv/eq/tests/cases/top_tests_l128.txt` (`make -C dv/eq/tb test-wide`) has never run, and it is not part of `make test`. The gradient samples start inside the previous beat's half of the block only from `LANES = 32` on, so that case is not simulated either |
+| The equalizer's performance targets are not measured | the arithmetic loss, static-channel, tracking, relative-phase, acquisition, norm and frequency-offset targets of the specification have no test yet. The top-level tests check every output beat bit for bit against the model, and `static_cma` and `static_rd` also require an SNR within 4 dB of the channel. `sop_fast` and the tests that enable the phase step assert only bit-true outputs |
+| The equalizer has no synthesis, proofs or coverage yet | `make synth`, `make formal` and `make coverage` cover the phase recovery only. At `LANES = 128` the filter's bank exchange drives about 147,000 tap flops from one beat compare, and the tracker's `J` register feeds every lane's multipliers, with no timing figure for either |
+| Equalizer elaboration at `LANES = 128` needs 14 GB | `make elab-eq-128` took 354 s and peaked at 14.2 GB in Yosys, so `make ci` runs it alone after the other lint and elaboration runs |
