@@ -148,8 +148,8 @@ be on the path.
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the phase recovery's four shipped builds at `LANES = 128` and on the equalizer at `LANES = 8`, 16 and 128, with the checkers bound; waivers in `rtl/cpr/lint/waivers.vlt`, `rtl/eq/lint/waivers.vlt` and the Makefile carry their reasons |
 | `make elab` | Yosys elaboration of the phase recovery's four builds at `LANES = 16` and of the equalizer at `LANES = 8`, 16 and 128, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | For the phase recovery, the model self-test, unit testbenches, and the top-level and performance tests at `LANES = 16`, `4` and `128` in all four builds; the top-level and performance tests of a build share one binary, and the `LANES = 128` builds verilate each per-lane block once (`dv/cpr/tb/hier.vlt`). For the equalizer, the model self-test, the unit testbenches of its six units, and the top-level tests at `LANES = 8` and 16 (`scripts/run_tests.sh` runs them all on one pool of cores) |
-| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover groups, merged over the unit tests and the top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, suites in `dv/cpr/coverage/suites.txt`, exclusions in `dv/cpr/coverage/exclusions.txt`) |
-| `make formal` | The SymbiYosys proofs of `doc/cpr/formal.rst`, every proof and task side by side |
+| `make coverage` | Line and branch coverage of the phase recovery's RTL (`rtl/cpr` and `rtl/common`) and its test plan's cover groups, merged over the unit tests and the top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, suites in `dv/cpr/coverage/suites.txt`, exclusions in `dv/cpr/coverage/exclusions.txt`) |
+| `make formal` | The phase recovery's SymbiYosys proofs of `doc/cpr/formal.rst`, every proof and task side by side |
 | `make mutants` | The 30 planted faults of `dv/cpr/mutants/mutants.tsv` and then the 30 of `dv/eq/mutants/mutants.tsv` against their tests, and the proofs behind the waived rows. Each block closes with its own line counting killed, survived and waived rows, the equalizer's beginning `mutants eq:`, and the target fails if either block has an unwaived row |
 | `make synth` | Synthesis of `lth_cpr` at `LANES = 128` on ASAP7, one run for each distinct module, and timing at the slow corner, 480 MHz, from the leaves up to the top with each module's children replaced by their extracted timing models (not in CI; `SYNTH_PARAMS=HAS_ML=0` and so on select a reduced build) |
 | `make synth-flat` | Flat synthesis and timing of `lth_cpr` at `LANES = 4` in the four builds, jobs in `syn/synth_jobs.txt` (not in CI) |
