@@ -3,7 +3,7 @@
 # sums them up. A suite that fails to build, crashes or prints no closing line
 # counts as failed, and so does one whose closing line reports more failures
 # than it names FAIL lines. A failing test passes the run only when a line of
-# dv/cpr/tests/known_failures.txt names its suite and a text its FAIL line contains,
+# a block's dv/*/tests/known_failures.txt names its suite and a text its FAIL line contains,
 # and a listed test that ran and passed fails the run until its line is removed.
 # Usage: scripts/run_tests.sh BUILD_DIR JOBS
 set -uo pipefail
@@ -79,14 +79,13 @@ run_suite() {
   fi
   case "$name" in
     build:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide" JOBS="$wide_jobs" >"$log" 2>&1 ;;
-    eq_top:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$build/$tag" JOBS=2 >"$log" 2>&1 ;;
     top_wide:*)
       make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide" LOG_DIR="$build/$tag" PREBUILT=1 >"$log" 2>&1
       ;;
     perf:*)
       make -C "$dir" "$target" "${args[@]}" BUILD_DIR="$build/$tag" TB_BUILD_ROOT="$wide" PREBUILT=1 >"$log" 2>&1
       ;;
-    top:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$build/$tag" JOBS=2 >"$log" 2>&1 ;;
+    top:* | eq_top:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$build/$tag" JOBS=2 >"$log" 2>&1 ;;
     *) make -C "$dir" "$target" "${args[@]}" BUILD_DIR="$build/$tag" JOBS=2 >"$log" 2>&1 ;;
   esac
   echo "exit status $? after $((SECONDS - start)) s" >>"$log"
