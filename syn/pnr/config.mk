@@ -30,6 +30,12 @@ pnr_params_unwrap := LANES 4
 pnr_params_slip := LANES 4
 pnr_params_regs := LANES 4
 
+# Equalizer units, read from the equalizer's file list. One bin pair of the
+# filter is laid out at full size.
+pnr_top_eq_filter_bin := lth_eq_filter_bin
+pnr_params_eq_filter_bin := LANES 128 PAIR 0
+pnr_list_eq_filter_bin := rtl/eq/lth_eq.f
+
 ifeq ($(pnr_top_$(PNR_DESIGN)),)
 $(error PNR_DESIGN $(PNR_DESIGN) is not a known layout)
 endif
@@ -39,7 +45,8 @@ export DESIGN_NAME = $(pnr_top_$(PNR_DESIGN))
 export DESIGN_NICKNAME = $(PNR_DESIGN)
 export VERILOG_TOP_PARAMS = $(pnr_params_$(PNR_DESIGN))
 
-export VERILOG_FILES = $(addprefix $(PNR_REPO)/,$(shell cat $(PNR_REPO)/rtl/cpr/lth_cpr.f)) \
+PNR_LIST := $(or $(pnr_list_$(PNR_DESIGN)),rtl/cpr/lth_cpr.f)
+export VERILOG_FILES = $(addprefix $(PNR_REPO)/,$(shell cat $(PNR_REPO)/$(PNR_LIST))) \
 	$(wildcard $(PNR_REPO)/syn/lane/$(DESIGN_NAME).sv)
 export SDC_FILE = $(PNR_DIR)/constraint.sdc
 

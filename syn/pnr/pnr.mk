@@ -1,7 +1,7 @@
 # Unit layouts on ASAP7 at 480 MHz and their sign-off check
 
 PNR_LAYOUTS ?= window_sum paired polar nco_rotate x1_rotate arg norm slicer \
-	ingress freq_tracker unwrap slip regs
+	ingress freq_tracker unwrap slip regs eq_filter_bin
 PNR_JOBS ?= 2
 PNR_CORES ?= 3
 PNR_WORK = $(abspath $(BUILD_DIR))/pnr

@@ -37,7 +37,7 @@ VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 
 SIM := $(BUILD_DIR)/Vlth_eq_tb_top
 RTL_SOURCES := $(addprefix $(REPO_DIR)/,$(shell cat $(DUT_F) 2>/dev/null | grep -v '^\s*$$'))
-TB_SOURCES := $(MODEL_DIR)/lth_eq_model_dpi_pkg.sv $(TB_DIR)/lth_eq_tb_top.sv $(TB_DIR)/lth_eq_tests.sv
+TB_SOURCES := $(MODEL_DIR)/lth_eq_model_dpi_pkg.sv $(wildcard $(TB_DIR)/*.sv)
 MODEL_SOURCES := $(MODEL_DIR)/lth_eq_model.cpp $(MODEL_DIR)/lth_eq_model_dpi.cpp
 
 .PHONY: build run test test-wide clean

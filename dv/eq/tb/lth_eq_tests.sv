@@ -699,6 +699,12 @@ class lth_eq_tests;
     read_state(0);
   endtask
 
+  // Test groups of the target measurements and the coverage closure
+  `include "lth_eq_perf_static.sv"
+  `include "lth_eq_perf_acquisition.sv"
+  `include "lth_eq_perf_tracking.sv"
+  `include "lth_eq_cover_tests.sv"
+
   task automatic run_test();
     reset_dut(4);
     case (test_name)
@@ -716,7 +722,14 @@ class lth_eq_tests;
       "ring_ntaps": test_ring_ntaps();
       "extremes": test_extremes();
       "short": test_short();
-      default: fail_text($sformatf("unknown test %s", test_name));
+      default: begin
+        bit found = 0;
+        run_perf_static(found);
+        if (!found) run_perf_acquisition(found);
+        if (!found) run_perf_tracking(found);
+        if (!found) run_cover_test(found);
+        if (!found) fail_text($sformatf("unknown test %s", test_name));
+      end
     endcase
     if (presented == 0 && test_name != "regs") fail_text("no output beat was compared");
     $display("INFO %0d beats compared, %0d further checks", presented, checks);
