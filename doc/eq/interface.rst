@@ -248,6 +248,48 @@ and the y output by ``-delta``, so the phase term drives the quarter-turn
 relative phase of the two outputs to zero. It steps by about ``2**-MU_P``
 radian a beat and needs no arctangent.
 
+The norm term keeps ``J`` unitary. On its own it turns the norm error
+``e = (|a|**2 + |b|**2) / 2**32 - 1`` into ``e_k = e_(k-1) - e_(k-D_J) / 16``,
+which is stable for a loop gain below ``2 sin(pi / (4 D_J - 2))``, about
+0.101. The gradient step scales the outputs as well as turning them, so it
+adds a gain of ``LANES * E|y|**4 * 2**-(22 + MU_J)`` to the same loop, with
+``y`` in output units. When the tap updates hold the output gain to the ring
+(the mean of ``(|y|**2 - R2) |y|**2`` is zero), ``E|y|**4`` is at most
+``R2**2``. A shift ``MU_J >= log2(LANES * R2**2) - 17`` then keeps the sum
+below 0.094. Rings up to ``R2 = 2**14.5`` cover QPSK to 64-QAM at 128 output
+units rms, which gives the operating range ``MU_J >= 12 + log2(LANES)`` in the
+table below. One shift less makes the loop ring for 64-QAM, two less for QPSK.
+Larger shifts are always stable.
+
+Within the range, ``| |a|**2 + |b|**2 - 1 |`` must stay below ``B`` on every
+beat from reset, for any rotation of the channel, ``MU_P >= 10``, an ESN0 of at
+least 15 dB and the output gain held to the ring. ``B`` is the peak of the
+loop's step response (22) times the largest mean push on the norm, which comes
+from fully mixed polarizations while the loop is out of lock, plus six
+standard deviations of the push of random data. The data term falls as
+``1/sqrt(LANES)``.
+
+========= ================== ======== =====================
+``LANES`` Smallest ``MU_J``  ``B``    Measured, model
+========= ================== ======== =====================
+4         14                 0.60     0.26
+8         15                 0.45     0.17
+16        16                 0.35     0.15
+32        17                 0.30     0.15
+64        18                 0.25     0.15
+128       19                 0.25     0.15
+========= ================== ======== =====================
+
+The measured column is the largest deviation over three runs of 200,000 beats
+of 64-QAM and one run of 100,000 beats of QPSK, both at an ESN0 of 15 dB,
+starting fully mixed and turning by 5.2e-4 and 2e-3 radian a beat in turn.
+The loop follows the first rate and loses lock at the second.
+
+A gain error between the output and the ring is not covered. It pulls the
+norm towards the gain that the ring asks for until the taps take it over. For
+example, the model with the plant's input 1.4 times the ring's scale reaches
+0.30 at ``LANES = 128`` during acquisition.
+
 Tap engine
 ~~~~~~~~~~
 
@@ -437,7 +479,9 @@ Field             Reset             Legal values and meaning
 ``ADAPT_J``       0                 Gradient step of the tracker
 ``PHASE_EN``      0                 Relative phase step of the tracker
 ``MU_H``          24                Any, right shift of the tap update
-``MU_J``          32                Any, right shift of the tracker step
+``MU_J``          32                Any, right shift of the tracker step.
+                                    Operating range ``12 + log2(LANES)`` to
+                                    63, see `Tracker loop`_
 ``MU_P``          14                Any, right shift of the phase step
 ``RING_SHIFT``    0                 Any, right shift of ``pw`` for the ring index
 ``NTAPS``         ``TAPS_MAX``      Odd, 1 to ``TAPS_MAX``

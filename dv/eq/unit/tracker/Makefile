@@ -30,7 +30,10 @@ VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR
 	--x-initial unique --x-assign unique \
 	--top-module lth_eq_pol_tracker_tb -j $(JOBS) -CFLAGS -O1
 
-SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +beats=$(BEATS)
+NORM_BEATS ?= 200000
+
+SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +beats=$(BEATS) \
+	+norm_beats=$(NORM_BEATS)
 
 .PHONY: test build long lint clean
 

@@ -28,6 +28,23 @@ module lth_eq_pol_tracker_tb #(
   localparam int MONITOR_BOUND = L_ROTATE + 16;
   localparam longint J_UNIT = 64'sd1 <<< 32;
 
+  // Operating point of the norm run, from the interface specification's
+  // Tracker loop: the smallest MU_J of the range and its norm bound B
+  localparam int NORM_MU_J = 12 + $clog2(LANES);
+  localparam real NORM_BOUND = (LANES <= 4) ? 0.60 : (LANES <= 8) ? 0.45 : (LANES <= 16) ? 0.35 :
+      (LANES <= 32) ? 0.30 : 0.25;
+  localparam int NORM_MU_P = 10;
+  // 64-QAM at 128 output units rms, ESN0 15 dB, ring of the link settings
+  localparam int NORM_RING = 22626;
+  localparam real NORM_SCALE = 128.0;
+  localparam real NORM_ESN0_DB = 15.0;
+  localparam real NORM_QAM_K4 = 58.0 / 42.0;
+  localparam int NORM_SEGMENT = 4096;
+  // Rotation per beat: 500 krad/s at LANES = 128, and four times that
+  localparam real NORM_RATE_SLOW = 5.2e-4;
+  localparam real NORM_RATE_FAST = 2.0e-3;
+  localparam real PI = 3.14159265358979;
+
   // DUT
   logic clk;
   logic rst_n;
@@ -111,6 +128,15 @@ module lth_eq_pol_tracker_tb #(
   int commit_percent;
   int reset_period;
   bit signal_cm;
+  bit signal_qam;
+  real qam_gain;
+  real qam_sigma;
+  real chan_angle;
+  real chan_axis;
+  real chan_rate;
+  real chan_u[4][2];
+  real norm_bound;
+  int norm_mu_j;
   int fixed_mu_j;
   real rot_theta;
   real rot_phi;
@@ -209,6 +235,16 @@ module lth_eq_pol_tracker_tb #(
       cfg.adapt_j  = 1'b0;
       cfg.phase_en = 1'b0;
     end
+    if (cfg_mode == 4) begin
+      cfg.adapt_j = 1'b1;
+      cfg.phase_en = 1'b1;
+      cfg.mu_j = 6'(norm_mu_j);
+      cfg.mu_p = 5'(NORM_MU_P);
+      cfg.ring_shift = '0;
+      for (int i = 0; i < RING_ENTRIES; i++) begin
+        cfg.ring[i] = 20'(NORM_RING);
+      end
+    end
     if (cfg_mode == 2) begin
       cfg.ring_shift = '0;
       cfg.adapt_j = 1'b1;
@@ -264,6 +300,65 @@ module lth_eq_pol_tracker_tb #(
     zy_im = $rtoi(16.0 * (s * (p_re * sx_im - p_im * sx_re) + c * sy_im) + urange(-24, 24));
   endtask
 
+  function automatic real gauss();
+    real u1, u2;
+    u1 = (real'($urandom) + 1.0) / 4294967297.0;
+    u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  // Channel of the beat: exp(-j angle (n1 s1 + n2 s2 + n3 s3)) with the axis
+  // n drifting, so the mixing sweeps through every state of polarization
+  task automatic advance_channel();
+    real c, s, n1, n2, n3;
+    if (beats_in % NORM_SEGMENT == 0) begin
+      chan_rate = ((beats_in / NORM_SEGMENT) % 2 == 0) ? NORM_RATE_SLOW : NORM_RATE_FAST;
+    end
+    c = $cos(chan_angle);
+    s = $sin(chan_angle);
+    n1 = $sin(chan_axis) * $cos(1.3 * chan_axis);
+    n2 = $cos(chan_axis);
+    n3 = $sin(chan_axis) * $sin(1.3 * chan_axis);
+    // u11, u12, u21, u22 as (re, im)
+    chan_u[0] = '{c, -s * n1};
+    chan_u[1] = '{-s * n3, -s * n2};
+    chan_u[2] = '{s * n3, -s * n2};
+    chan_u[3] = '{c, s * n1};
+    chan_angle += chan_rate;
+    chan_axis += 0.37 * chan_rate;
+  endtask
+
+  function automatic int qam_level();
+    return 2 * int'($urandom_range(7, 0)) - 7;
+  endfunction
+
+  function automatic int quantize(real v);
+    real r;
+    r = 16.0 * v;
+    if (r > 524287.0) r = 524287.0;
+    if (r < -524288.0) r = -524288.0;
+    return $rtoi(r + ((r < 0.0) ? -0.5 : 0.5));
+  endfunction
+
+  // 64-QAM through the channel with Gaussian noise
+  task automatic qam_sample(output int zx_re, output int zx_im, output int zy_re, output int zy_im);
+    real amp, sx_re, sx_im, sy_re, sy_im;
+    real x_re, x_im, y_re, y_im;
+    amp = qam_gain * NORM_SCALE / $sqrt(42.0);
+    sx_re = amp * qam_level();
+    sx_im = amp * qam_level();
+    sy_re = amp * qam_level();
+    sy_im = amp * qam_level();
+    x_re = chan_u[0][0] * sx_re - chan_u[0][1] * sx_im + chan_u[1][0] * sy_re - chan_u[1][1] * sy_im;
+    x_im = chan_u[0][0] * sx_im + chan_u[0][1] * sx_re + chan_u[1][0] * sy_im + chan_u[1][1] * sy_re;
+    y_re = chan_u[2][0] * sx_re - chan_u[2][1] * sx_im + chan_u[3][0] * sy_re - chan_u[3][1] * sy_im;
+    y_im = chan_u[2][0] * sx_im + chan_u[2][1] * sx_re + chan_u[3][0] * sy_im + chan_u[3][1] * sy_re;
+    zx_re = quantize(x_re + qam_sigma * gauss());
+    zx_im = quantize(x_im + qam_sigma * gauss());
+    zy_re = quantize(y_re + qam_sigma * gauss());
+    zy_im = quantize(y_im + qam_sigma * gauss());
+  endtask
+
   // Present one beat and record what the reference expects of it
   task automatic present_beat(bit mark);
     int z_words[4*LANES];
@@ -274,8 +369,13 @@ module lth_eq_pol_tracker_tb #(
     int zx_re, zx_im, zy_re, zy_im;
     int amp;
     amp = beat_amplitude();
+    if (signal_qam) begin
+      advance_channel();
+    end
     for (int lane = 0; lane < LANES; lane++) begin
-      if (signal_cm) begin
+      if (signal_qam) begin
+        qam_sample(zx_re, zx_im, zy_re, zy_im);
+      end else if (signal_cm) begin
         cm_sample(zx_re, zx_im, zy_re, zy_im);
       end else begin
         zx_re = random_component(amp);
@@ -346,7 +446,7 @@ module lth_eq_pol_tracker_tb #(
         end
         out_sat_seen += longint'(tracker_regs_out_sat);
         j_sat_seen += longint'(tracker_regs_j_sat);
-        track_norm();
+        track_norm(got_j);
       end
       beats_out++;
     end else begin
@@ -419,16 +519,24 @@ module lth_eq_pol_tracker_tb #(
     check_int("MON_XCORR", longint'(tracker_regs_mon_xcorr), last_mon[4]);
   endtask
 
-  // Largest deviation of |a|**2 + |b|**2 from 1 over the rotated beats
-  task automatic track_norm();
+  // Largest deviation of |a|**2 + |b|**2 from 1 over the rotated beats, from
+  // the J that the tracker reports with each beat
+  task automatic track_norm(int j[4]);
     longint power;
     real deviation;
-    power = longint'(last_j[0]) * last_j[0] + longint'(last_j[1]) * last_j[1] +
-        longint'(last_j[2]) * last_j[2] + longint'(last_j[3]) * last_j[3];
+    power = longint'(j[0]) * j[0] + longint'(j[1]) * j[1] + longint'(j[2]) * j[2] +
+        longint'(j[3]) * j[3];
     deviation = real'(power - J_UNIT) / real'(J_UNIT);
     if (deviation < 0.0) deviation = -deviation;
     if (deviation > norm_dev_max) norm_dev_max = deviation;
     if (beats_out >= settle_beats && deviation > norm_dev_settled) norm_dev_settled = deviation;
+    if (norm_bound > 0.0) begin
+      test_checks++;
+      if (deviation > norm_bound) begin
+        fail($sformatf("beat %0d | |a|^2+|b|^2 - 1 | = %0.4f above the bound %0.2f", beats_out,
+                       deviation, norm_bound));
+      end
+    end
   endtask
 
   task automatic reset_all();
@@ -555,15 +663,22 @@ module lth_eq_pol_tracker_tb #(
     cfg_mode = mode;
     commit_percent = commit;
     signal_cm = cm;
+    signal_qam = 1'b0;
+    norm_bound = 0.0;
     reset_period = 0;
   endtask
 
   initial begin
     int beats;
+    int norm_beats;
     int seed;
     bit long_run;
     beats = 3000;
     void'($value$plusargs("beats=%d", beats));
+    norm_beats = 200000;
+    void'($value$plusargs("norm_beats=%d", norm_beats));
+    norm_mu_j = NORM_MU_J;
+    void'($value$plusargs("norm_mu_j=%d", norm_mu_j));
     long_run   = $test$plusargs("long");
     fixed_mu_j = 20;
     void'($value$plusargs("mu_j=%d", fixed_mu_j));
@@ -599,6 +714,11 @@ module lth_eq_pol_tracker_tb #(
       // Constant-modulus signal through a polarization rotation
       set_test(20, 1, 0, 2, 1, 1'b1);
       run_test("constant_modulus", beats);
+      // The norm bound at the smallest MU_J of the operating range. It runs
+      // last, so that leaving it out keeps the other tests' stimulus.
+      if (norm_beats > 0) begin
+        run_norm_long(norm_beats);
+      end
     end else begin
       // Long run with one commit at a fixed step
       set_test(10, 0, 0, 2, 0, 1'b1);
@@ -658,6 +778,73 @@ module lth_eq_pol_tracker_tb #(
     end else begin
       tests_failed++;
       $display("FAIL: long (%0d errors)", test_errors);
+    end
+  endtask
+
+  // Noisy 64-QAM through a rotation that alternates between a rate the loop
+  // follows and one it cannot, from full mixing, with the norm checked on
+  // every beat
+  task automatic run_norm_long(int beats);
+    int  beats_left;
+    real noise;
+    real power2;
+    real power4;
+    set_test(10, 0, 0, 4, 0, 1'b0);
+    test_name = "norm_long_run";
+    test_errors = 0;
+    test_checks = 0;
+    norm_dev_max = 0.0;
+    norm_dev_settled = 0.0;
+    settle_beats = beats / 2;
+    j_sat_seen = 0;
+    out_sat_seen = 0;
+    high_seen = 0;
+    marks_seen = 0;
+    reset_all();
+
+    // Gain held to the ring, as the tap updates hold it: E|y|^4 = R2 E|y|^2
+    noise = 10.0 ** (-NORM_ESN0_DB / 10.0);
+    power2 = 1.0 + noise;
+    power4 = NORM_QAM_K4 + 4.0 * noise + 2.0 * noise * noise;
+    qam_gain = $sqrt(real'(NORM_RING) / (NORM_SCALE * NORM_SCALE) * power2 / power4);
+    qam_sigma = qam_gain * NORM_SCALE * $sqrt(noise / 2.0);
+    chan_angle = PI / 4.0;
+    chan_axis = 0.0;
+    signal_qam = 1'b1;
+    norm_bound = NORM_BOUND;
+
+    in_cfg = random_cfg();
+    commit_armed = 1'b1;
+    commit_wait = 0;
+    beats_left = beats;
+    while (beats_left > 0) begin
+      check_outputs();
+      drive_cycle(beats_left);
+      @(negedge clk);
+      cycle++;
+    end
+    in_valid = 1'b0;
+    in_mark  = 1'b0;
+    repeat (40) begin
+      check_outputs();
+      @(negedge clk);
+      cycle++;
+    end
+    check_int("output beats", beats_out, beats);
+    check_int("engine beats", beats_engine, beats_in);
+    check_int("monitor blocks", blocks_out, blocks_in);
+    $display(
+        "INFO: norm_long_run MU_J %0d, MU_P %0d, %0d beats, %0d checks, max | |a|^2+|b|^2 - 1 | = %0.4f (%0.4f over the second half), bound %0.2f, %0d J clamps",
+        norm_mu_j, NORM_MU_P, beats_in, test_checks, norm_dev_max, norm_dev_settled, norm_bound,
+        j_sat_seen);
+    norm_bound = 0.0;
+    signal_qam = 1'b0;
+    if (test_errors == 0) begin
+      tests_passed++;
+      $display("PASS: norm_long_run");
+    end else begin
+      tests_failed++;
+      $display("FAIL: norm_long_run (%0d errors)", test_errors);
     end
   endtask
 
