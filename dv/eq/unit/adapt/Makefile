@@ -7,6 +7,8 @@ JOBS ?= 2
 # LANES CYCLES
 SETS ?= 4:8000 8:8000 16:8000
 SEEDS ?= 1 2 3
+# 0 leaves out the accumulator clamp bench
+ACC ?= 1
 
 SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv eq/lth_eq_twiddle_pkg.sv eq/lth_eq_adapt_pkg.sv \
 	eq/lth_eq_adapt_acc.sv eq/lth_eq_adapt_dft.sv eq/lth_eq_adapt.sv eq/checkers/lth_eq_adapt_checker.sv) \
@@ -48,7 +50,9 @@ test:
 	  done; \
 	done; \
 	name=adapt_acc_L4; dir=$(BUILD_DIR)/acc; \
-	if nice -n 10 verilator $(subst tb_adapt,tb_adapt_acc,$(VERILATOR_FLAGS)) --Mdir $$dir -o sim -GLANES=4 \
+	if [ "$(ACC)" = 0 ]; then \
+	  :; \
+	elif nice -n 10 verilator $(subst tb_adapt,tb_adapt_acc,$(VERILATOR_FLAGS)) --Mdir $$dir -o sim -GLANES=4 \
 	    $(ACC_SOURCES) >$$dir.build.log 2>&1 \
 	    && $$dir/sim +name=$$name +verilator+rand+reset+2 >$$dir/$$name.log 2>&1 \
 	    && grep -qx "PASS: $$name" $$dir/$$name.log; then \
