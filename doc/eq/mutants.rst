@@ -46,6 +46,13 @@ one seed. The unit Makefiles take their variant lists from the command line, so
 one direction at a time, and the offset product of the butterfly serves only
 the inverse, so a line holding ``offset.`` runs the inverse build instead.
 
+Two runs are left out of the rows. Of the unit's files, the accumulator clamp
+bench (``ACC=0``) compiles only ``lth_eq_adapt_acc.sv``, which holds no row,
+so it cannot fail on any of them, and it took most of each tap engine row. The tracker's norm
+run (``NORM_BEATS=0``) would add 200,000 beats to every tracker row, and the
+tracker rows are killed by the tests before it. It runs last in its
+testbench, so those tests keep their stimulus without it.
+
 ============ ======================================================================
 Unit         Test of the row
 ============ ======================================================================
@@ -53,9 +60,8 @@ ingress      ingress testbench, ``LANES = 4``, seed 1
 fft          transform testbench, 32 points forward, or 16 points inverse for the
              offset product
 filter       filter testbench, ``LANES = 4``
-tracker      tracker testbench, ``l4``
-adapt        tap engine testbench, ``LANES = 4``, seed 1, and the accumulator clamp
-             bench
+tracker      tracker testbench, ``l4``, without the norm run
+adapt        tap engine testbench, ``LANES = 4``, seed 1
 regs         register testbench, ``lanes4``
 ============ ======================================================================
 
