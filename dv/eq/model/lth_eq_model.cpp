@@ -797,4 +797,138 @@ std::array<int, kRingEntries> ring_rd(int modulation, double scale, int ring_shi
   return ring;
 }
 
+// Target measurements
+
+void BlockMeter::sent(const std::vector<cplx> sym[kPols]) {
+  for (int p = 0; p < kPols; ++p) tx_[p].insert(tx_[p].end(), sym[p].begin(), sym[p].end());
+}
+
+void BlockMeter::received(const std::vector<cplx> sym[kPols]) {
+  for (int p = 0; p < kPols; ++p) rx_[p].insert(rx_[p].end(), sym[p].begin(), sym[p].end());
+}
+
+BlockFit BlockMeter::next_block() {
+  constexpr size_t kBlock = 1024;
+  BlockFit best;
+  if (rx_[0].size() < rx_start_ + kBlock) return best;
+  double best_score = -1.0;
+  double rx_power[kPols];
+  for (int p = 0; p < kPols; ++p) {
+    rx_power[p] = 0.0;
+    for (size_t i = 0; i < kBlock; ++i) rx_power[p] += std::norm(rx_[p][rx_start_ + i]);
+  }
+  for (int swap = 0; swap < 2; ++swap) {
+    for (int d = 0; d <= max_delay_; ++d) {
+      const i64 first = next_ - d;
+      if (first < tx_first_) break;
+      const size_t offset = tx_start_ + static_cast<size_t>(first - tx_first_);
+      if (tx_[0].size() < offset + kBlock) continue;
+      double signal_total = 0.0, noise_total = 0.0;
+      cplx gains[kPols];
+      for (int p = 0; p < kPols; ++p) {
+        const cplx* y = rx_[p].data() + rx_start_;
+        const cplx* s = tx_[swap ? 1 - p : p].data() + offset;
+        double ys_re = 0.0, ys_im = 0.0, ss = 0.0;
+        for (size_t i = 0; i < kBlock; ++i) {
+          ys_re += y[i].real() * s[i].real() + y[i].imag() * s[i].imag();
+          ys_im += y[i].imag() * s[i].real() - y[i].real() * s[i].imag();
+          ss += s[i].real() * s[i].real() + s[i].imag() * s[i].imag();
+        }
+        // Least-squares gain: the residual is the received power less the fitted signal
+        gains[p] = cplx(ys_re, ys_im) / ss;
+        const double signal = (ys_re * ys_re + ys_im * ys_im) / ss;
+        signal_total += signal;
+        noise_total += std::max(rx_power[p] - signal, 0.0);
+      }
+      const double score = signal_total / std::max(noise_total, 1e-30);
+      if (score > best_score) {
+        best_score = score;
+        best.valid = true;
+        best.snr_db = 10.0 * std::log10(score);
+        best.gain[0] = gains[0];
+        best.gain[1] = gains[1];
+        best.delay = d;
+        best.swapped = swap != 0;
+      }
+    }
+  }
+
+  // Forget the fitted block and the sent symbols that no later block can reach
+  next_ += kBlock;
+  rx_start_ += kBlock;
+  const i64 keep_from = std::max(tx_first_, next_ - max_delay_);
+  const size_t drop = std::min(static_cast<size_t>(keep_from - tx_first_), tx_[0].size() - tx_start_);
+  tx_start_ += drop;
+  tx_first_ += static_cast<i64>(drop);
+  if (rx_start_ >= 65536) {
+    for (int p = 0; p < kPols; ++p) rx_[p].erase(rx_[p].begin(), rx_[p].begin() + static_cast<long>(rx_start_));
+    rx_start_ = 0;
+  }
+  if (tx_start_ >= 65536) {
+    for (int p = 0; p < kPols; ++p) tx_[p].erase(tx_[p].begin(), tx_[p].begin() + static_cast<long>(tx_start_));
+    tx_start_ = 0;
+  }
+  return best;
+}
+
+double quarter_turn_phase(cplx gain_x, cplx gain_y) {
+  const double quarter = kPi / 2.0;
+  const double d = std::arg(gain_x * std::conj(gain_y));
+  return d - quarter * std::floor(d / quarter + 0.5);
+}
+
+void random_static_channel(uint64_t seed, PlantConfig& cfg) {
+  std::mt19937_64 rng(seed ^ 0x5DEECE66Dull);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  std::uniform_real_distribution<double> uniform(0.0, kPi);
+
+  // A unit quaternion with normal components is uniform over SU(2)
+  double q[4];
+  double norm = 0.0;
+  for (double& v : q) {
+    v = normal(rng);
+    norm += v * v;
+  }
+  norm = std::sqrt(norm);
+  const double sign = q[0] < 0.0 ? -1.0 : 1.0;
+  for (double& v : q) v *= sign / norm;
+  const double axis = std::sqrt(q[1] * q[1] + q[2] * q[2] + q[3] * q[3]);
+  cfg.sop_start = 2.0 * std::acos(std::min(1.0, q[0]));
+  cfg.sop_rate = 0.0;
+  cfg.sop_after_delay = false;
+  for (int i = 0; i < 3; ++i) cfg.sop_axis[i] = axis > 0.0 ? q[i + 1] / axis : (i == 1 ? 1.0 : 0.0);
+  cfg.pmd_angle = uniform(rng);
+}
+
+std::vector<i64> matched_filter_taps(int taps, double gain) {
+  const int span = (taps + 3) / 4;
+  const std::vector<double> rrc = rrc_taps(0.2, 2, span);
+  const int first = 2 * span - (taps - 1) / 2;
+  std::vector<i64> out;
+  for (int t = 0; t < taps; ++t) out.push_back(std::llround(rrc[static_cast<size_t>(first + t)] * gain * two_to(20)));
+  return out;
+}
+
+Carrier::Carrier(uint64_t seed, double freq_offset, double linewidth)
+    : rng_(seed ^ 0x9E3779B97F4A7C15ull), freq_offset_(freq_offset), linewidth_(linewidth) {}
+
+void Carrier::apply(const std::vector<cplx> analog[kPols], double scale, std::vector<Ci> smp[kPols]) {
+  const double ts = 1.0 / (2.0 * kBaud);
+  const size_t count = analog[0].size();
+  for (int p = 0; p < kPols; ++p) smp[p].assign(count, Ci{});
+  const auto quantize = [&](double x) {
+    const double r = std::round(x * scale);
+    return static_cast<i64>(std::min(511.0, std::max(-512.0, r)));
+  };
+  for (size_t i = 0; i < count; ++i) {
+    phase_ += 2.0 * kPi * freq_offset_ * ts;
+    if (linewidth_ > 0.0) phase_ += std::sqrt(2.0 * kPi * linewidth_ * ts) * normal_(rng_);
+    const cplx rot = std::polar(1.0, phase_);
+    for (int p = 0; p < kPols; ++p) {
+      const cplx a = analog[p][i] * rot;
+      smp[p][i] = {quantize(a.real()), quantize(a.imag())};
+    }
+  }
+}
+
 }  // namespace lth_eq

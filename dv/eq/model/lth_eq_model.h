@@ -258,4 +258,64 @@ class SnrMeter {
 std::array<int, kRingEntries> ring_cma(int modulation, double scale, int ring_shift);
 std::array<int, kRingEntries> ring_rd(int modulation, double scale, int ring_shift);
 
+// Target measurements
+
+// One block of 1,024 symbols fitted with one complex gain per polarization
+struct BlockFit {
+  bool valid = false;
+  double snr_db = 0.0;
+  cplx gain[kPols];
+  int delay = 0;
+  bool swapped = false;
+};
+
+// The SnrMeter's fit that also returns the gains and forgets the symbols it has
+// fitted, so that it can run for hundreds of thousands of beats
+class BlockMeter {
+ public:
+  explicit BlockMeter(int max_delay = 256) : max_delay_(max_delay) {}
+  void sent(const std::vector<cplx> sym[kPols]);
+  void received(const std::vector<cplx> sym[kPols]);
+  BlockFit next_block();
+
+ private:
+  int max_delay_;
+  std::vector<cplx> tx_[kPols];
+  std::vector<cplx> rx_[kPols];
+  size_t tx_start_ = 0;  // first sent symbol still kept
+  size_t rx_start_ = 0;  // first received symbol not yet fitted
+  i64 tx_first_ = 0;     // symbol index of tx_[p][tx_start_]
+  i64 next_ = 0;         // symbol index of rx_[p][rx_start_]
+};
+
+// Phase of x against y modulo a quarter turn, in [-pi/4, pi/4)
+double quarter_turn_phase(cplx gain_x, cplx gain_y);
+
+// A state of polarization drawn uniformly over SU(2) and a principal axis
+// angle drawn uniformly, both from seed
+void random_static_channel(uint64_t seed, PlantConfig& cfg);
+
+// Taps of the transmitter's root-raised-cosine pulse as a matched filter, at
+// two samples a symbol, centred on tap (taps - 1) / 2, with gain times 2**20
+// the tap scale
+std::vector<i64> matched_filter_taps(int taps, double gain);
+
+// Laser frequency offset and phase noise on the plant's analog samples, with
+// its own generator, so that a run with and a run without see the same data
+// and the same noise
+class Carrier {
+ public:
+  Carrier(uint64_t seed, double freq_offset, double linewidth);
+  // analog[p] samples in, quantized samples out, as the plant's quantizer
+  void apply(const std::vector<cplx> analog[kPols], double scale, std::vector<Ci> smp[kPols]);
+  double phase() const { return phase_; }
+
+ private:
+  std::mt19937_64 rng_;
+  std::normal_distribution<double> normal_{0.0, 1.0};
+  double freq_offset_;
+  double linewidth_;
+  double phase_ = 0.0;
+};
+
 }  // namespace lth_eq

@@ -186,3 +186,104 @@ void lth_eq_ring(int kind, int modulation, double scale, int ring_shift, const s
   for (int i = 0; i < lth_eq::kRingEntries; ++i) *int_at(ring, i) = table[static_cast<size_t>(i)];
 }
 }
+
+// Target measurements: a drawn static channel with its own carrier, and block
+// fits of the RTL's output and of the model's real path
+namespace {
+
+std::unique_ptr<lth_eq::Carrier> perf_carrier;
+std::unique_ptr<lth_eq::BlockMeter> perf_meter[2];
+double perf_scale = 1.0;
+bool perf_carrier_on = false;
+long long perf_seen_beats = 0;
+
+}  // namespace
+
+extern "C" {
+
+// channel: state of polarization angle, its Stokes axis (3), principal axis angle
+void lth_eq_perf_plant_init(int lanes, int modulation, int seed, double dgd, double esn0_db, double scale,
+                            double freq_offset, double linewidth, const svOpenArrayHandle channel) {
+  need(channel, 5, "channel array");
+  lth_eq::PlantConfig c;
+  c.lanes = lanes;
+  c.modulation = modulation;
+  c.seed = static_cast<uint64_t>(seed);
+  c.dgd = dgd;
+  c.noise = esn0_db < 99.0;
+  c.esn0_db = esn0_db;
+  c.scale = scale;
+  lth_eq::random_static_channel(c.seed, c);
+  plant = std::make_unique<lth_eq::Plant>(c);
+  meter = std::make_unique<lth_eq::SnrMeter>();
+  plant_lanes = lanes;
+  perf_carrier = std::make_unique<lth_eq::Carrier>(c.seed, freq_offset, linewidth);
+  perf_carrier_on = freq_offset != 0.0 || linewidth > 0.0;
+  perf_scale = scale;
+  for (auto& m : perf_meter) m = std::make_unique<lth_eq::BlockMeter>();
+  perf_seen_beats = get().state().beats;
+  const double v[5] = {c.sop_start, c.sop_axis[0], c.sop_axis[1], c.sop_axis[2], c.pmd_angle};
+  for (int i = 0; i < 5; ++i) *real_at(channel, i) = v[i];
+}
+
+void lth_eq_perf_plant_beat(const svOpenArrayHandle smp) {
+  if (!plant || !perf_carrier) {
+    std::fprintf(stderr, "lth_eq_perf_plant_beat: no plant\n");
+    std::abort();
+  }
+  need(smp, 8 * plant_lanes, "sample array");
+  std::vector<lth_eq::Ci> out[lth_eq::kPols];
+  plant->beat(out);
+  if (perf_carrier_on) {
+    const std::vector<lth_eq::cplx> analog[lth_eq::kPols] = {plant->analog(0), plant->analog(1)};
+    perf_carrier->apply(analog, perf_scale, out);
+  }
+  const std::vector<lth_eq::cplx> sent[lth_eq::kPols] = {plant->sent(0), plant->sent(1)};
+  for (auto& m : perf_meter) m->sent(sent);
+  for (int p = 0; p < lth_eq::kPols; ++p)
+    for (int i = 0; i < 2 * plant_lanes; ++i) {
+      *int_at(smp, (p * 2 * plant_lanes + i) * 2) = static_cast<int>(out[p][i].re);
+      *int_at(smp, (p * 2 * plant_lanes + i) * 2 + 1) = static_cast<int>(out[p][i].im);
+    }
+}
+
+// Output symbols of the RTL in beat order, layout of lth_eq_model_push
+void lth_eq_perf_received(const svOpenArrayHandle sym) {
+  if (!perf_meter[0]) return;
+  need(sym, 4 * plant_lanes, "symbol array");
+  std::vector<lth_eq::cplx> rx[lth_eq::kPols];
+  for (int p = 0; p < lth_eq::kPols; ++p)
+    for (int l = 0; l < plant_lanes; ++l)
+      rx[p].emplace_back(*int_at(sym, (p * plant_lanes + l) * 2), *int_at(sym, (p * plant_lanes + l) * 2 + 1));
+  perf_meter[0]->received(rx);
+}
+
+// The real path's symbols of a newly pushed beat; a call must follow every push
+void lth_eq_perf_take_real() {
+  const long long beats = get().state().beats;
+  if (beats < perf_seen_beats) perf_seen_beats = beats;  // model restarted by reset
+  if (beats == perf_seen_beats) return;
+  if (beats != perf_seen_beats + 1) {
+    std::fprintf(stderr, "lth_eq_perf_take_real: %lld beats pushed since the last call\n", beats - perf_seen_beats);
+    std::abort();
+  }
+  perf_seen_beats = beats;
+  if (perf_meter[1]) perf_meter[1]->received(last.sym_real);
+}
+
+// path 0 the RTL's output, 1 the real path. Returns 0 when no block is ready.
+int lth_eq_perf_block(int path, double* snr_db, double* rel_phase) {
+  if (path < 0 || path > 1 || !perf_meter[path]) return 0;
+  const lth_eq::BlockFit r = perf_meter[path]->next_block();
+  if (!r.valid) return 0;
+  *snr_db = r.snr_db;
+  *rel_phase = lth_eq::quarter_turn_phase(r.gain[0], r.gain[1]);
+  return 1;
+}
+
+void lth_eq_perf_matched_filter(int taps, double gain, const svOpenArrayHandle tap) {
+  need(tap, taps, "tap array");
+  const std::vector<lth_eq::i64> v = lth_eq::matched_filter_taps(taps, gain);
+  for (int t = 0; t < taps; ++t) *int_at(tap, t) = static_cast<int>(v[static_cast<size_t>(t)]);
+}
+}

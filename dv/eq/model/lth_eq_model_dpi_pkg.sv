@@ -32,4 +32,19 @@ package lth_eq_model_dpi_pkg;
   // kind 0 constant modulus, 1 radius directed
   import "DPI-C" function void lth_eq_ring(input int kind, input int modulation, input real scale,
                                            input int ring_shift, output int ring[]);
+
+  // Target measurements. The plant draws its state of polarization and principal
+  // axis from seed and returns them in channel: angle, Stokes axis (3), axis angle.
+  import "DPI-C" function void lth_eq_perf_plant_init(
+      input int lanes, input int modulation, input int seed, input real dgd, input real esn0_db,
+      input real scale, input real freq_offset, input real linewidth, output real channel[]);
+  import "DPI-C" function void lth_eq_perf_plant_beat(output int smp[]);
+  // RTL output beats in order, and once after every push the real path's beat
+  import "DPI-C" function void lth_eq_perf_received(input int sym[]);
+  import "DPI-C" function void lth_eq_perf_take_real();
+  // path 0 the RTL's output, 1 the real path; 0 when no block is ready
+  import "DPI-C" function int lth_eq_perf_block(input int path, output real snr_db,
+                                                output real rel_phase);
+  import "DPI-C" function void lth_eq_perf_matched_filter(input int taps, input real gain,
+                                                         output int tap[]);
 endpackage
