@@ -1,3 +1,4 @@
+#include <array>
 #include <cstdio>
 #include <cstdlib>
 #include <memory>
@@ -196,15 +197,14 @@ std::unique_ptr<lth_eq::BlockMeter> perf_meter[2];
 double perf_scale = 1.0;
 bool perf_carrier_on = false;
 long long perf_seen_beats = 0;
+std::array<double, 5> perf_channel{};
 
 }  // namespace
 
 extern "C" {
 
-// channel: state of polarization angle, its Stokes axis (3), principal axis angle
 void lth_eq_perf_plant_init(int lanes, int modulation, int seed, double dgd, double esn0_db, double scale,
-                            double freq_offset, double linewidth, const svOpenArrayHandle channel) {
-  need(channel, 5, "channel array");
+                            double freq_offset, double linewidth) {
   lth_eq::PlantConfig c;
   c.lanes = lanes;
   c.modulation = modulation;
@@ -222,8 +222,12 @@ void lth_eq_perf_plant_init(int lanes, int modulation, int seed, double dgd, dou
   perf_scale = scale;
   for (auto& m : perf_meter) m = std::make_unique<lth_eq::BlockMeter>();
   perf_seen_beats = get().state().beats;
-  const double v[5] = {c.sop_start, c.sop_axis[0], c.sop_axis[1], c.sop_axis[2], c.pmd_angle};
-  for (int i = 0; i < 5; ++i) *real_at(channel, i) = v[i];
+  perf_channel = {c.sop_start, c.sop_axis[0], c.sop_axis[1], c.sop_axis[2], c.pmd_angle};
+}
+
+// index 0 the angle of the state of polarization, 1 to 3 its Stokes axis, 4 the principal axis angle
+double lth_eq_perf_channel(int index) {
+  return index >= 0 && index < 5 ? perf_channel[static_cast<size_t>(index)] : 0.0;
 }
 
 void lth_eq_perf_plant_beat(const svOpenArrayHandle smp) {

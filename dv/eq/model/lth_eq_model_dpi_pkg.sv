@@ -34,10 +34,12 @@ package lth_eq_model_dpi_pkg;
                                            input int ring_shift, output int ring[]);
 
   // Target measurements. The plant draws its state of polarization and principal
-  // axis from seed and returns them in channel: angle, Stokes axis (3), axis angle.
+  // axis from seed; lth_eq_perf_channel gives the angle (0), its Stokes axis (1 to 3)
+  // and the axis angle (4).
   import "DPI-C" function void lth_eq_perf_plant_init(
       input int lanes, input int modulation, input int seed, input real dgd, input real esn0_db,
-      input real scale, input real freq_offset, input real linewidth, output real channel[]);
+      input real scale, input real freq_offset, input real linewidth);
+  import "DPI-C" function real lth_eq_perf_channel(input int index);
   import "DPI-C" function void lth_eq_perf_plant_beat(output int smp[]);
   // RTL output beats in order, and once after every push the real path's beat
   import "DPI-C" function void lth_eq_perf_received(input int sym[]);
