@@ -64,14 +64,15 @@ settings, and every measurement follows the last stage with its settings and
 adaptation still on:
 
 ================= ======== ======= ================ ======== ======== ========
-Stage             Beats    Updates Ring table       ``MU_H`` ``MU_J`` ``MU_P``
+Stage             Beats    Periods Ring table       ``MU_H`` ``MU_J`` ``MU_P``
 ================= ======== ======= ================ ======== ======== ========
 Constant modulus  16,384   128     constant modulus 9        18       10
 Radius directed   8,192    64      radius directed  9        18       10
 Fine steps        24,576   192     radius directed  11       20       13
 ================= ======== ======= ================ ======== ======== ========
 
-In every stage ``ADAPT = 7`` (``ADAPT_H``, ``ADAPT_J`` and ``PHASE_EN``),
+The first period end serves the initialization, so the stages give 127, 64
+and 192 tap updates. In every stage ``ADAPT = 7`` (``ADAPT_H``, ``ADAPT_J`` and ``PHASE_EN``),
 ``UPDATE_PERIOD = U`` and ``MON_BLOCK = 10``. The ring tables follow the link
 settings of the Louth-EQ interface specification for 128 LSB per unit symbol
 amplitude. ``RING_SHIFT`` is 9 for 16QAM and 10 for 64QAM. Note that 64QAM

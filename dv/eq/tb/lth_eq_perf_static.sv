@@ -30,7 +30,9 @@
   real static_phase_rms;
   int static_blocks;
 
-  // Feeds the RTL's output beats and the real path's beats to the block fits
+  // Feeds the RTL's output beats and the real path's beats to the block fits.
+  // It samples on the falling edge, where the outputs and the model's last
+  // pushed beat stand still.
   task automatic static_watch();
     int sym[SYM_WORDS];
     forever begin
