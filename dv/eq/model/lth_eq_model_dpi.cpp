@@ -1,6 +1,9 @@
+#include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <memory>
+#include <random>
 #include <vector>
 
 #include "lth_eq_model.h"
@@ -184,5 +187,61 @@ void lth_eq_ring(int kind, int modulation, double scale, int ring_shift, const s
   const auto table = kind == 0 ? lth_eq::ring_cma(modulation, scale, ring_shift)
                                : lth_eq::ring_rd(modulation, scale, ring_shift);
   for (int i = 0; i < lth_eq::kRingEntries; ++i) *int_at(ring, i) = table[static_cast<size_t>(i)];
+}
+
+// Acquisition channel: a random state of polarization ahead of the delay, uniform over all
+// rotations, and random principal axes, drawn from the seed. The outputs are scalars because
+// real open arrays written here did not read back in the testbench.
+void lth_eq_perf_acq_plant_init(int lanes, int modulation, int seed, double dgd, double esn0_db, double scale,
+                                double* sop_angle, double* sop_axis_1, double* sop_axis_2, double* sop_axis_3,
+                                double* pmd_angle) {
+  std::mt19937_64 draw(static_cast<uint64_t>(seed) * 0x9E3779B97F4A7C15ull + 0x5EEDull);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+
+  // A unit quaternion of four normal draws is uniform over SU(2)
+  double q[4];
+  double norm = 0.0;
+  for (double& v : q) {
+    v = normal(draw);
+    norm += v * v;
+  }
+  norm = std::sqrt(norm);
+  for (double& v : q) v /= norm;
+  const double axis_norm = std::max(std::sqrt(q[1] * q[1] + q[2] * q[2] + q[3] * q[3]), 1e-12);
+
+  lth_eq::PlantConfig c;
+  c.lanes = lanes;
+  c.modulation = modulation;
+  c.seed = static_cast<uint64_t>(seed);
+  c.dgd = dgd;
+  c.sop_start = 2.0 * std::acos(std::min(1.0, std::max(-1.0, q[0])));
+  for (int i = 0; i < 3; ++i) c.sop_axis[i] = q[i + 1] / axis_norm;
+  c.pmd_angle = std::acos(-1.0) * uniform(draw);
+  c.noise = esn0_db < 99.0;
+  c.esn0_db = esn0_db;
+  c.scale = scale;
+  plant = std::make_unique<lth_eq::Plant>(c);
+  meter = std::make_unique<lth_eq::SnrMeter>();
+  plant_lanes = lanes;
+
+  *sop_angle = c.sop_start;
+  *sop_axis_1 = c.sop_axis[0];
+  *sop_axis_2 = c.sop_axis[1];
+  *sop_axis_3 = c.sop_axis[2];
+  *pmd_angle = c.pmd_angle;
+}
+
+// The next complete block's fit, SNRs in dB. Returns 0 when no block is ready.
+int lth_eq_perf_acq_snr_block(double* snr_db, double* snr_x_db, double* snr_y_db, int* delay, int* swapped) {
+  if (!meter) return 0;
+  const lth_eq::SnrResult r = meter->next_block();
+  if (!r.valid) return 0;
+  *snr_db = r.snr_db;
+  *snr_x_db = r.snr_pol_db[0];
+  *snr_y_db = r.snr_pol_db[1];
+  *delay = r.delay;
+  *swapped = r.swapped ? 1 : 0;
+  return 1;
 }
 }

@@ -32,4 +32,14 @@ package lth_eq_model_dpi_pkg;
   // kind 0 constant modulus, 1 radius directed
   import "DPI-C" function void lth_eq_ring(input int kind, input int modulation, input real scale,
                                            input int ring_shift, output int ring[]);
+  // Acquisition channel drawn from the seed: rotation angle and Stokes axis of the state of
+  // polarization, angle of the principal axes
+  import "DPI-C" function void lth_eq_perf_acq_plant_init(
+      input int lanes, input int modulation, input int seed, input real dgd, input real esn0_db,
+      input real scale, output real sop_angle, output real sop_axis_1, output real sop_axis_2,
+      output real sop_axis_3, output real pmd_angle);
+  // Fit of the next complete block, SNRs in dB. Returns 0 when no block is ready.
+  import "DPI-C" function int lth_eq_perf_acq_snr_block(output real snr_db, output real snr_x_db,
+                                                         output real snr_y_db, output int delay,
+                                                         output int swapped);
 endpackage
