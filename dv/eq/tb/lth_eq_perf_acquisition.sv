@@ -27,6 +27,23 @@
   int acq_delay[$];
   int acq_update[$];
 
+  // The outer 64QAM ring lies above the table's last index at RING_SHIFT = 9
+  function automatic cfg_t acq_cfg(int modulation, bit radius_directed);
+    cfg_t c;
+    int ring[64];
+    c = cfg_link(modulation, radius_directed);
+    c.adapt = 3;
+    c.mu_h = ACQ_MU_H;
+    c.mu_j = ACQ_MU_J;
+    c.ring_shift = (modulation == 2) ? 10 : 9;
+    c.ntaps = ACQ_NTAPS;
+    c.period = ACQ_PERIOD;
+    c.mon_block = ACQ_MON_BLOCK;
+    lth_eq_ring(radius_directed ? 1 : 0, modulation, RING_SCALE, c.ring_shift, ring);
+    c.ring = ring;
+    return c;
+  endfunction
+
   // Update whose taps the filter uses for beat k, with UPDATE_PERIOD fixed from beat 0
   function automatic int acq_update_at(int k);
     return (k < ACQ_PERIOD - 1 + U) ? 0 : (k - U + 1) / ACQ_PERIOD;
@@ -103,13 +120,7 @@
     snr_feed = 1;
 
     // Constant modulus from reset
-    c = cfg_link(modulation, 0);
-    c.adapt = 3;
-    c.mu_h = ACQ_MU_H;
-    c.mu_j = ACQ_MU_J;
-    c.ntaps = ACQ_NTAPS;
-    c.period = ACQ_PERIOD;
-    c.mon_block = ACQ_MON_BLOCK;
+    c = acq_cfg(modulation, 0);
     write_cfg(c);
     commit();
 
@@ -141,13 +152,7 @@
         if (count >= ACQ_CMA_MAX || (count >= ACQ_CMA_MIN && error_history.size() > ACQ_SETTLE_SPAN &&
             32.0 * acq_abs(error_history[$] - error_history[$-ACQ_SETTLE_SPAN]) <=
             error_history[$-ACQ_SETTLE_SPAN])) begin
-          c = cfg_link(modulation, 1);
-          c.adapt = 3;
-          c.mu_h = ACQ_MU_H;
-          c.mu_j = ACQ_MU_J;
-          c.ntaps = ACQ_NTAPS;
-          c.period = ACQ_PERIOD;
-          c.mon_block = ACQ_MON_BLOCK;
+          c = acq_cfg(modulation, 1);
           write_cfg(c);
           commit();
           switch_update = count;
