@@ -109,6 +109,7 @@
     int reference_count;
     logic [31:0] data;
     string name;
+    string missed;
 
     name = test_name;
     esn0 = (modulation == 1) ? 18.4 : 24.5;
@@ -176,7 +177,7 @@
       fail_text($sformatf("updates read %0d and %0d, switch at %0d", updates_read, updates_end,
                           switch_update));
 
-    // SNR a tap update, from the blocks that use its taps alone
+    // SNR of each tap update, from the blocks that use its taps alone
     update_sum = new[ACQ_UPDATES];
     update_count = new[ACQ_UPDATES];
     foreach (acq_update[b]) begin
@@ -229,13 +230,14 @@
 
     checks++;
     if (acquired > ACQ_TARGET)
-      fail_text($sformatf("SNR within %0.1f dB of %0.2f dB only from update %0d", ACQ_MARGIN_DB,
-                          converged, acquired));
+      missed = {missed, $sformatf(" SNR within %0.1f dB of %0.2f dB only from update %0d;",
+                                  ACQ_MARGIN_DB, converged, acquired)};
     if (mapping_changes != 0 || min_pol_snr < ACQ_POL_SNR_DB)
-      fail_text($sformatf("polarizations not separated: %0d mapping changes, pol SNR %0.2f dB",
-                          mapping_changes, min_pol_snr));
+      missed = {missed, $sformatf(" not separated, %0d mapping changes, pol SNR %0.2f dB;",
+                                  mapping_changes, min_pol_snr)};
     if (xcorr_target > ACQ_XCORR_RATIO || xcorr_end > ACQ_XCORR_RATIO)
-      fail_text($sformatf("MON_XCORR ratio %0.4f and %0.4f", xcorr_target, xcorr_end));
+      missed = {missed, $sformatf(" MON_XCORR ratio %0.4f and %0.4f;", xcorr_target, xcorr_end)};
+    if (missed != "") fail_text({"acquisition:", missed});
   endtask
 
   function automatic real acq_abs(real v);
