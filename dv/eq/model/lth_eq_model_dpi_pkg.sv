@@ -49,4 +49,14 @@ package lth_eq_model_dpi_pkg;
                                                 output real rel_phase);
   import "DPI-C" function void lth_eq_perf_matched_filter(input int taps, input real gain,
                                                          output int tap[]);
+  // Acquisition channel drawn from the seed: rotation angle and Stokes axis of the state of
+  // polarization, angle of the principal axes
+  import "DPI-C" function void lth_eq_perf_acq_plant_init(
+      input int lanes, input int modulation, input int seed, input real dgd, input real esn0_db,
+      input real scale, output real sop_angle, output real sop_axis_1, output real sop_axis_2,
+      output real sop_axis_3, output real pmd_angle);
+  // Fit of the next complete block, SNRs in dB. Returns 0 when no block is ready.
+  import "DPI-C" function int lth_eq_perf_acq_snr_block(output real snr_db, output real snr_x_db,
+                                                         output real snr_y_db, output int delay,
+                                                         output int swapped);
 endpackage
