@@ -17,7 +17,8 @@ module lth_eq_filter_checker
     input logic                       out_mark,
     input logic         [ BEAT_W-1:0] beat_count,
     input logic                       swap_armed,
-    input logic                       swap_taken
+    input logic                       swap_taken,
+    input logic                       exchange
 );
 
   // Valid and mark of the beats that entered since reset
@@ -40,7 +41,54 @@ module lth_eq_filter_checker
 
   assign swap_ahead = adapt_filter_swap_beat - (beat_count + BEAT_W'(in_valid));
 
+  // The armed swap beat and whether the banks have exchanged for it
+  logic pending;
+  logic exchanged;
+  logic [BEAT_W-1:0] armed_beat;
+  logic [BEAT_W-1:0] next_beat;
+  logic reaches_armed;
+
+  assign next_beat = beat_count + BEAT_W'(in_valid);
+  assign reaches_armed = in_valid && pending && beat_count == armed_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+      exchanged <= 1'b0;
+      armed_beat <= '0;
+    end else begin
+      if (adapt_filter_swap) begin
+        pending <= 1'b1;
+        exchanged <= exchange;
+        armed_beat <= adapt_filter_swap_beat;
+      end else begin
+        if (reaches_armed) begin
+          pending <= 1'b0;
+        end
+        if (exchange) begin
+          exchanged <= 1'b1;
+        end
+      end
+    end
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
+  // A new bank is read from the armed beat on, and never while it is written
+  a_new_bank_at_armed_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) reaches_armed |-> exchanged);
+
+  a_old_bank_before_armed_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && pending && beat_count != armed_beat |-> !exchanged);
+
+  a_exchange_for_armed_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exchange |-> (adapt_filter_swap ? adapt_filter_swap_beat : armed_beat) == next_beat &&
+      (pending || adapt_filter_swap));
+
+  a_no_write_on_exchange :
+  assert property (@(posedge clk) disable iff (!rst_n) exchange |-> !adapt_filter_write);
+
   a_valid_latency :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == valid_history[L_FILTER-1]);
 
@@ -93,5 +141,6 @@ bind lth_eq_filter lth_eq_filter_checker #(
     .out_mark               (out_mark),
     .beat_count             (beat_q),
     .swap_armed             (armed_q),
-    .swap_taken             (swap_taken)
+    .swap_taken             (swap_taken),
+    .exchange               (exchange)
 );

@@ -10,6 +10,8 @@ module lth_eq_tracker_loop_checker
     input logic      beat_valid_s0,
     input logic      queue_push,
     input logic      queue_pop,
+    input lth_eq_j_t step_push,
+    input lth_eq_j_t queue_head,
     input lth_eq_j_t j_reg,
     input lth_eq_j_t loop_regs_j,
     input lth_eq_j_t loop_lane_j_s0
@@ -18,6 +20,32 @@ module lth_eq_tracker_loop_checker
   localparam longint DEPTH = 64'(D_J);
   localparam longint PRELOAD = 64'(D_J - 1);
   localparam int HISTORY = s_push(LANES);
+
+  localparam logic signed [J_W-1:0] J_HIGH = J_W'((1 << (J_W - 1)) - 1);
+  localparam logic signed [J_W-1:0] J_LOW = -J_W'(1 << (J_W - 1));
+
+  function automatic logic signed [J_W-1:0] add_part(logic signed [J_W-1:0] value,
+                                                     logic signed [J_W-1:0] step);
+    logic signed [J_W:0] sum;
+
+    sum = (J_W + 1)'(value) + (J_W + 1)'(step);
+    if (sum > (J_W + 1)'(J_HIGH)) begin
+      return J_HIGH;
+    end else if (sum < (J_W + 1)'(J_LOW)) begin
+      return J_LOW;
+    end
+    return J_W'(sum);
+  endfunction
+
+  function automatic lth_eq_j_t add_step(lth_eq_j_t value, lth_eq_j_t step);
+    lth_eq_j_t result;
+
+    result.a.re = add_part(value.a.re, step.a.re);
+    result.a.im = add_part(value.a.im, step.a.im);
+    result.b.re = add_part(value.b.re, step.b.re);
+    result.b.im = add_part(value.b.im, step.b.im);
+    return result;
+  endfunction
 
   logic in_reset;
   longint unsigned pushed;
@@ -49,6 +77,26 @@ module lth_eq_tracker_loop_checker
     end
   end
 
+  // Steps by beat number. The pop of beat m adds the step of beat
+  // m + 1 - D_J, a zero step for the first D_J - 1 beats.
+  localparam int SLOT_W = $clog2(D_J);
+
+  lth_eq_j_t steps[D_J];
+  lth_eq_j_t expected_step;
+  logic [SLOT_W-1:0] push_slot;
+  logic [SLOT_W-1:0] pop_slot;
+
+  assign push_slot = SLOT_W'(pushed);
+  assign pop_slot  = SLOT_W'(popped - PRELOAD);
+
+  always_ff @(posedge clk) begin
+    if (rst_n && queue_push) begin
+      steps[push_slot] <= step_push;
+    end
+  end
+
+  assign expected_step = (popped < PRELOAD) ? '0 : steps[pop_slot];
+
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
 
   // A pop reads only steps written in earlier cycles
@@ -65,6 +113,16 @@ module lth_eq_tracker_loop_checker
 
   a_push_timing :
   assert property (@(posedge clk) disable iff (in_reset) queue_push == valid_history[HISTORY-1]);
+
+  a_step_reaches_beat :
+  assert property (@(posedge clk) disable iff (in_reset) queue_pop |-> queue_head == expected_step);
+
+  a_j_takes_step :
+  assert property (@(posedge clk) disable iff (in_reset)
+      queue_pop |=> j_reg == add_step($past(j_reg), $past(expected_step)));
+
+  a_j_held :
+  assert property (@(posedge clk) disable iff (in_reset) !queue_pop |=> $stable(j_reg));
 
   a_j_known :
   assert property (@(posedge clk) disable iff (in_reset) !$isunknown(
@@ -83,6 +141,8 @@ bind lth_eq_tracker_loop lth_eq_tracker_loop_checker #(
     .beat_valid_s0 (beat_valid[0]),
     .queue_push    (queue_push),
     .queue_pop     (queue_pop),
+    .step_push     (step_push),
+    .queue_head    (queue_head),
     .j_reg         (j_reg),
     .loop_regs_j   (loop_regs_j),
     .loop_lane_j_s0(loop_lane_j_s0)
