@@ -11,6 +11,7 @@ EQ_RTL_F := rtl/eq/lth_eq.f
 EQ_CHECKERS_F := rtl/eq/checkers/lth_eq_checkers.f
 EQ_LANES := 8 16 128
 FORMAL_PROOFS := unwrap window_sum history slip_vote commit copies
+EQ_FORMAL_PROOFS := loop_queue bank_swap commit fft8
 
 params_default :=
 params_no_ml := HAS_ML=0
@@ -23,6 +24,7 @@ ELAB_LANES ?= 16
 
 .PHONY: all ci lint elab test coverage synth synth-flat synth-lane formal mutants pnr gate clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(FORMAL_PROOFS)) \
+	$(addprefix formal-eq-,$(EQ_FORMAL_PROOFS)) \
 	$(addprefix lint-eq-,$(EQ_LANES)) $(addprefix elab-eq-,$(EQ_LANES))
 
 all: ci
@@ -88,12 +90,17 @@ test:
 coverage:
 	scripts/coverage.py $(BUILD_DIR)/coverage $(JOBS)
 
-# Proofs run side by side; -k lets every proof finish and report.
+# Proofs of both blocks run side by side; -k lets every proof finish and report.
+FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-eq-,$(EQ_FORMAL_PROOFS))
+
 formal:
-	$(MAKE) -k -j$(words $(FORMAL_PROOFS)) $(addprefix formal-,$(FORMAL_PROOFS))
+	$(MAKE) -k -j$(words $(FORMAL_TARGETS)) $(FORMAL_TARGETS)
 
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	$(MAKE) -C dv/cpr/formal/$* formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal_$*
+
+$(addprefix formal-eq-,$(EQ_FORMAL_PROOFS)): formal-eq-%:
+	$(MAKE) -C dv/eq/formal/$* formal BUILD_DIR=$(abspath $(BUILD_DIR))/formal_eq_$*
 
 # Build options of the full-size run, such as HAS_ML=0
 SYNTH_PARAMS ?=
