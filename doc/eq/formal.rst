@@ -174,9 +174,17 @@ Checker                            Assertions
 ``lth_eq_adapt_checker``           ``a_swap_beat`` (the armed beat is the period's last beat
                                    plus ``U``)
 ``lth_eq_checker``                 ``a_loop_cfg_of_beat``, ``a_ring_cfg_of_beat``,
-                                   ``a_engine_cfg_of_beat``
+                                   ``a_engine_cfg_of_beat``, and an elaboration check that
+                                   the halved columns are the specification's
 ``lth_eq_fft_checker``             ``a_column_arithmetic``, forward and inverse, every column
 ================================== ========================================================
+
+The fft checker halves a column as its instance's ``SCALED`` says, because
+the unit tests also build other halvings. The top checker keeps the
+configuration of every beat in flight by beat number, 64 of them, and compares
+each stage's copy with the configuration of the beat that reads it. The filter
+checker sees the bank exchange and not the taps of each bin pair, and the bin
+pair's checker asserts that the taps in use change only at an exchange.
 
 Fault trials
 ------------

@@ -16,7 +16,8 @@ module fft8_formal
 );
 
   localparam int COLUMNS = $clog2(POINTS);
-  localparam int SCALED_COLUMNS = inv_scaled(LANES);
+  // inv_scaled from the specification's table
+  localparam int SCALED_COLUMNS = (LANES == 4) ? 3 : (LANES == 8) ? 4 : (LANES == 16) ? 5 : 6;
   localparam int DELAY = 2 * COLUMNS - 2;
 
   typedef logic signed [63:0] value_t;
