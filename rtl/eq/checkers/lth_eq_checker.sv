@@ -3,7 +3,9 @@
 module lth_eq_checker
   import lth_eq_pkg::*;
 #(
-    parameter int LANES = 128
+    parameter int LANES = 128,
+    parameter logic [31:0] FWD_SCALED = '0,
+    parameter logic [31:0] INV_SCALED = '0
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -32,6 +34,17 @@ module lth_eq_checker
 );
 
   localparam int LATENCY = latency(LANES);
+
+  // Halved columns of the specification: forward s >= 6, inverse s below the
+  // table's inv_scaled
+  localparam int FWD_COLUMNS = $clog2(4 * LANES);
+  localparam int INV_COLUMNS = (LANES == 4) ? 3 : (LANES == 8) ? 4 : (LANES == 16) ? 5 : 6;
+  localparam logic [31:0] SPEC_FWD_SCALED = ((32'd1 << FWD_COLUMNS) - 32'd1) & ~32'd63;
+  localparam logic [31:0] SPEC_INV_SCALED = (32'd1 << INV_COLUMNS) - 32'd1;
+
+  if (FWD_SCALED != SPEC_FWD_SCALED || INV_SCALED != SPEC_INV_SCALED) begin : g_scaled_check
+    $error("lth_eq halves other transform columns than the specification");
+  end
 
   // Accepted beats shifted along by cycle
   logic [LATENCY:1] accepted_pipe;
@@ -126,7 +139,9 @@ module lth_eq_checker
 endmodule
 
 bind lth_eq lth_eq_checker #(
-    .LANES(LANES)
+    .LANES     (LANES),
+    .FWD_SCALED(FWD_SCALED),
+    .INV_SCALED(INV_SCALED)
 ) u_lth_eq_checker (
     .clk               (clk),
     .rst_n             (rst_n),

@@ -6,6 +6,7 @@ module lth_eq_fft_checker
     parameter int POINTS  = 512,
     parameter int LATENCY = 16,
     parameter bit INVERSE = 1'b0,
+    parameter logic [31:0] SCALED = '0,
     localparam int STAGES = $clog2(POINTS)
 ) (
     input logic                      clk,
@@ -22,7 +23,6 @@ module lth_eq_fft_checker
 
   // The inverse of a build has N/2 points
   localparam int N = INVERSE ? 2 * POINTS : POINTS;
-  localparam int BUILD_LANES = N / 4;
 
   typedef struct packed {
     longint re;
@@ -34,31 +34,27 @@ module lth_eq_fft_checker
     return (value < 0.0) ? -longint'($rtoi(-value + 0.5)) : longint'($rtoi(value + 0.5));
   endfunction
 
-  function automatic wide_t twiddle(int m);
-    real angle;
-    wide_t result;
+  // The table is filled once, so that no beat pays for cos and sin
+  wide_t twiddles[N];
 
-    angle = 2.0 * 3.14159265358979323846 * real'(m % N) / real'(N);
-    result.re = round_away(65536.0 * $cos(angle));
-    result.im = round_away(-65536.0 * $sin(angle));
-    return result;
-  endfunction
+  initial begin
+    for (int m = 0; m < N; m++) begin
+      real angle;
 
-  // Scaled columns: forward s >= 6, inverse s < inv_scaled of the build
-  function automatic int inverse_scaled(int lanes);
-    case (lanes)
-      4: return 3;
-      8: return 4;
-      16: return 5;
-      default: return 6;
-    endcase
-  endfunction
-
-  function automatic int scale(int column);
-    if (INVERSE) begin
-      return (column < inverse_scaled(BUILD_LANES)) ? 1 : 0;
+      angle = 2.0 * 3.14159265358979323846 * real'(m) / real'(N);
+      twiddles[m].re = round_away(65536.0 * $cos(angle));
+      twiddles[m].im = round_away(-65536.0 * $sin(angle));
     end
-    return (column >= 6) ? 1 : 0;
+  end
+
+  function automatic wide_t twiddle(int m);
+    return twiddles[m%N];
+  endfunction
+
+  // The unit tests also build other halvings, so the column's own SCALED bit
+  // is used here. The equalizer's choice of columns is checked at its top.
+  function automatic int scale(logic [4:0] column);
+    return SCALED[column] ? 1 : 0;
   endfunction
 
   function automatic logic signed [FFT_W-1:0] round_sat(longint value, int shift);
@@ -89,7 +85,7 @@ module lth_eq_fft_checker
     int c;
 
     h = INVERSE ? (1 << column) : (POINTS >> (column + 1));
-    c = scale(column);
+    c = scale(5'(column));
     for (int g = 0; g < POINTS; g += 2 * h) begin
       for (int j = 0; j < h; j++) begin
         wide_t a;
@@ -199,7 +195,8 @@ endmodule
 bind lth_eq_fft lth_eq_fft_checker #(
     .POINTS (POINTS),
     .LATENCY(2 * $clog2(POINTS) - 2),
-    .INVERSE(INVERSE)
+    .INVERSE(INVERSE),
+    .SCALED (SCALED)
 ) u_fft_checker (
     .clk      (clk),
     .rst_n    (rst_n),
