@@ -170,7 +170,7 @@ Checker                            Assertions
                                    ``a_j_takes_step``, ``a_j_held``
 ``lth_eq_filter_checker``          ``a_new_bank_at_armed_beat``,
                                    ``a_old_bank_before_armed_beat``,
-                                   ``a_exchange_for_armed_beat``, ``a_no_write_on_exchange``
+                                   ``a_exchange_for_armed_beat``
 ``lth_eq_adapt_checker``           ``a_swap_beat`` (the armed beat is the period's last beat
                                    plus ``U``)
 ``lth_eq_checker``                 ``a_loop_cfg_of_beat``, ``a_ring_cfg_of_beat``,
@@ -184,7 +184,10 @@ the unit tests also build other halvings. The top checker keeps the
 configuration of every beat in flight by beat number, 64 of them, and compares
 each stage's copy with the configuration of the beat that reads it. The filter
 checker sees the bank exchange and not the taps of each bin pair, and the bin
-pair's checker asserts that the taps in use change only at an exchange.
+pair's checker asserts that the taps in use change only at an exchange. A
+write in the cycle of an exchange is legal at the filter's ports and goes into
+the bank that the armed beat will read. The engine makes none, because it
+requests the swap in the cycle after its last bin.
 
 Fault trials
 ------------

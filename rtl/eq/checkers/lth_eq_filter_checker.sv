@@ -86,9 +86,6 @@ module lth_eq_filter_checker
       exchange |-> (adapt_filter_swap ? adapt_filter_swap_beat : armed_beat) == next_beat &&
       (pending || adapt_filter_swap));
 
-  a_no_write_on_exchange :
-  assert property (@(posedge clk) disable iff (!rst_n) exchange |-> !adapt_filter_write);
-
   a_valid_latency :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == valid_history[L_FILTER-1]);
 
