@@ -668,8 +668,58 @@ module lth_eq_pol_tracker_tb #(
     reset_period = 0;
   endtask
 
+  // Regular tests in run order. They share one call of run_test because a
+  // timed task is inlined at every call, and seven calls made the testbench
+  // take minutes to compile.
+  localparam int REGULAR_TESTS = 7;
+
+  task automatic setup_test(int index, int beats, output string name, output int test_beats);
+    test_beats = beats;
+    case (index)
+      // Fixed J: rotation, errors and monitors only
+      0: begin
+        set_test(50, 2, 4, 3, 3, 1'b0);
+        name = "no_adapt";
+        test_beats = beats / 2;
+      end
+      // Adapting loop with random configurations and gaps
+      1: begin
+        set_test(30, 2, 4, 0, 4, 1'b0);
+        name = "adapt_gaps";
+      end
+      // Inputs inside the output range, so J moves by small steps
+      2: begin
+        set_test(30, 2, 5, 0, 4, 1'b0);
+        name = "adapt_small";
+      end
+      // Back-to-back beats, so each step is popped as early as it can be
+      3: begin
+        set_test(0, 0, 4, 0, 3, 1'b0);
+        name = "adapt_back_to_back";
+      end
+      // Any step size: J clamps and the output saturates
+      4: begin
+        set_test(20, 1, 4, 1, 5, 1'b0);
+        name = "clamp";
+      end
+      // Resets while beats, steps and blocks are in flight
+      5: begin
+        set_test(20, 0, 5, 0, 6, 1'b0);
+        reset_period = 137;
+        name = "reset_in_flight";
+      end
+      // Constant-modulus signal through a polarization rotation
+      default: begin
+        set_test(20, 1, 0, 2, 1, 1'b1);
+        name = "constant_modulus";
+      end
+    endcase
+  endtask
+
   initial begin
     int beats;
+    int test_beats;
+    string name;
     int norm_beats;
     int seed;
     bit long_run;
@@ -692,28 +742,10 @@ module lth_eq_pol_tracker_tb #(
     rot_phi = 1.1;
 
     if (!long_run) begin
-      // Fixed J: rotation, errors and monitors only
-      set_test(50, 2, 4, 3, 3, 1'b0);
-      run_test("no_adapt", beats / 2);
-      // Adapting loop with random configurations and gaps
-      set_test(30, 2, 4, 0, 4, 1'b0);
-      run_test("adapt_gaps", beats);
-      // Inputs inside the output range, so J moves by small steps
-      set_test(30, 2, 5, 0, 4, 1'b0);
-      run_test("adapt_small", beats);
-      // Back-to-back beats, so each step is popped as early as it can be
-      set_test(0, 0, 4, 0, 3, 1'b0);
-      run_test("adapt_back_to_back", beats);
-      // Any step size: J clamps and the output saturates
-      set_test(20, 1, 4, 1, 5, 1'b0);
-      run_test("clamp", beats);
-      // Resets while beats, steps and blocks are in flight
-      set_test(20, 0, 5, 0, 6, 1'b0);
-      reset_period = 137;
-      run_test("reset_in_flight", beats);
-      // Constant-modulus signal through a polarization rotation
-      set_test(20, 1, 0, 2, 1, 1'b1);
-      run_test("constant_modulus", beats);
+      for (int index = 0; index < REGULAR_TESTS; index++) begin
+        setup_test(index, beats, name, test_beats);
+        run_test(name, test_beats);
+      end
       // The norm bound at the smallest MU_J of the operating range. It runs
       // last, so that leaving it out keeps the other tests' stimulus.
       if (norm_beats > 0) begin
