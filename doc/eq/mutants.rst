@@ -83,11 +83,13 @@ as unwaived.
 Results
 -------
 
-The committed table was run in full by ``make mutants`` on a shared machine
-with 8 cores, two rows at a time (``MUTANTS_JOBS=2``). The equalizer's share
-took 1,124 s of wall time, the 52 s of its waiver proof included, after the
-phase recovery's 402 s. Every row built and found its text at its line, no row
-timed out, and every unmutated test passed. The closing line was
+The committed table was run in full on this revision's RTL with the
+equalizer's line of ``make mutants``, three rows at a time
+(``MUTANTS_JOBS=3``, ``MUTANTS_BUILD_JOBS=1``). The machine has 8 cores and
+was shared, with a load average of 17 to 20 throughout. The share took 1,781 s
+of wall time, the 113 s of its waiver proof included, and its rows and
+baselines took 3,961 s together. Every row built and found its text at its
+line, no row timed out, and every unmutated test passed. The closing line was
 ``mutants eq: 29 killed, 1 survived (1 waived with a passing proof), 0 unwaived``.
 
 ======== ==== ====== ======== ===========
@@ -101,47 +103,56 @@ adapt    4    4      0        0
 regs     4    4      0        0
 ======== ==== ====== ======== ===========
 
-=== ======= =============================== ======== ====================================================== ================ =======
-Row Unit    Line                            Class    Fault                                                  Result           Seconds
-=== ======= =============================== ======== ====================================================== ================ =======
-m01 ingress ``lth_eq_ingress.sv:42``        control  reset value of ``valid_s1`` ``1'b0`` to ``1'b1``       killed           9
-m02 ingress ``lth_eq_ingress.sv:47``        datapath ``history_s1`` set to ``1'b0`` instead of ``1'b1``     killed           8
-m03 ingress ``lth_eq_ingress.sv:73``        control  ``&`` to ``|`` in the mark                             killed           7
-m04 fft     ``lth_eq_fft_butterfly.sv:130`` datapath ``width - 1`` to ``width + 1`` in the offset           killed           11
-m05 fft     ``lth_eq_fft_butterfly.sv:203`` datapath ``>>>`` to ``>>`` in the forward rounding              killed           14
-m06 fft     ``lth_eq_fft_column.sv:46``     control  ``&`` to ``|`` in the mark pipeline                    killed           11
-m07 filter  ``lth_eq_filter.sv:66``         datapath ``&`` to ``|`` in the swap arming                      killed           9
-m08 filter  ``lth_eq_filter.sv:84``         control  reset value of ``armed_q`` to ``1'b1``                 killed           9
-m09 filter  ``lth_eq_filter_bin.sv:39``     datapath ``&`` to ``|`` in the bit reversal                     killed           11
-m10 tracker ``lth_eq_monitor.sv:142``       datapath ``power_delay_sum[1]`` to ``[1+1]``                    killed           64
-m11 tracker ``lth_eq_monitor.sv:197``       datapath reset of ``acc_xcorr[0]`` to ``[0+1]``                 killed           62
-m12 tracker ``lth_eq_monitor.sv:218``       control  ``&`` to ``|`` in ``total_valid``                      killed           59
-m13 tracker ``lth_eq_monitor.sv:246``       datapath ``+`` to ``-`` in the error scaling                    killed           57
-m14 tracker ``lth_eq_monitor.sv:284``       control  reset value of ``monitor_regs_xcorr_high`` to ``1'b1`` killed           61
-m15 tracker ``lth_eq_tracker_lane.sv:62``   datapath ``>>>`` to ``>>`` in the output rounding               survived, waived 66
-m16 tracker ``lth_eq_tracker_lane.sv:134``  datapath ``+`` to ``-`` in the rotation sum                     killed           63
-m17 tracker ``lth_eq_tracker_lane.sv:163``  datapath ``sym_im[1]`` to ``[1+1]``                             killed           57
-m18 tracker ``lth_eq_tracker_lane.sv:187``  datapath ``-`` to ``+`` in the cross term                       killed           58
-m19 tracker ``lth_eq_tracker_loop.sv:94``   datapath ``(J_W + 1)'`` to ``(J_W - 1)'``                       killed           59
-m20 tracker ``lth_eq_tracker_loop.sv:166``  control  ``beat_valid[0]`` to ``[0+1]`` in the queue pop        killed           63
-m21 tracker ``lth_eq_tracker_loop.sv:187``  control  ``+`` to ``-`` in the queue write pointer              killed           70
-m22 tracker ``lth_eq_tracker_loop.sv:394``  datapath unary ``-`` to ``+`` in the norm update                killed           66
-m23 adapt   ``lth_eq_adapt.sv:228``         control  reset value of ``valid_s1`` to ``1'b1``                killed           212
-m24 adapt   ``lth_eq_adapt_dft.sv:67``      control  ``clamped`` preset ``1'b1`` to ``1'b0``                killed           210
-m25 adapt   ``lth_eq_adapt_dft.sv:201``     control  reset value of ``run_d3`` to ``1'b1``                  killed           197
-m26 adapt   ``lth_eq_adapt_dft.sv:210``     control  ``&`` to ``|`` in ``out_sat``                          killed           199
-m27 regs    ``lth_eq_regs.sv:229``          control  ``==`` to ``!=`` in ``select_mon``                     killed           14
-m28 regs    ``lth_eq_regs.sv:258``          control  ``&`` to ``|`` in ``write_irq_mask``                   killed           14
-m29 regs    ``lth_eq_regs.sv:259``          control  ``&`` to ``|`` in ``write_adapt``                      killed           12
-m30 regs    ``lth_eq_regs.sv:348``          datapath ``&`` to ``|`` in ``init_travelling``                  killed           11
-=== ======= =============================== ======== ====================================================== ================ =======
+The last column names the first failure in the row's log. A name starting with
+``a_`` is an assertion of the unit's bound checker, and the others are
+testbench checks, given with the test that ran at the time.
 
-The tracker rows take about a minute each and the tap engine rows over three
-minutes, most of it in the accumulator clamp bench, which runs with every tap
-engine row although it reads only ``lth_eq_adapt_acc.sv``. The other rows take
-8 to 16 seconds. The share is therefore well above five minutes at two rows a
-time, and it would shrink most by running the clamp bench only for rows of the
-accumulator.
+=== ======= =============================== ======== ====================================================== ================ ======= ==================================================
+Row Unit    Line                            Class    Fault                                                  Result           Seconds First failure
+=== ======= =============================== ======== ====================================================== ================ ======= ==================================================
+m01 ingress ``lth_eq_ingress.sv:42``        control  reset value of ``valid_s1`` ``1'b0`` to ``1'b1``       killed           77      ``a_block_cycle``
+m02 ingress ``lth_eq_ingress.sv:47``        datapath ``history_s1`` set to ``1'b0`` instead of ``1'b1``     killed           65      block compare, then ``a_block``
+m03 ingress ``lth_eq_ingress.sv:73``        control  ``&`` to ``|`` in the mark                             killed           63      mark compare, then ``a_mark``
+m04 fft     ``lth_eq_fft_butterfly.sv:130`` datapath ``width - 1`` to ``width + 1`` in the offset           killed           90      ``a_column_arithmetic``, column 2
+m05 fft     ``lth_eq_fft_butterfly.sv:203`` datapath ``>>>`` to ``>>`` in the forward rounding              killed           102     ``a_column_arithmetic``, column 0
+m06 fft     ``lth_eq_fft_column.sv:46``     control  ``&`` to ``|`` in the mark pipeline                    killed           110     ``a_mark_with_valid``
+m07 filter  ``lth_eq_filter.sv:66``         datapath ``&`` to ``|`` in the swap arming                      killed           107     ``a_one_swap_armed``
+m08 filter  ``lth_eq_filter.sv:84``         control  reset value of ``armed_q`` to ``1'b1``                 killed           97      ``a_exchange_for_armed_beat``
+m09 filter  ``lth_eq_filter_bin.sv:39``     datapath ``&`` to ``|`` in the bit reversal                     killed           99      output compare of ``filter_L4``
+m10 tracker ``lth_eq_monitor.sv:142``       datapath ``power_delay_sum[1]`` to ``[1+1]``                    killed           202     ``MON_POW_X`` in ``no_adapt``
+m11 tracker ``lth_eq_monitor.sv:197``       datapath reset of ``acc_xcorr[0]`` to ``[0+1]``                 killed           190     ``MON_XCORR`` in ``no_adapt``
+m12 tracker ``lth_eq_monitor.sv:218``       control  ``&`` to ``|`` in ``total_valid``                      killed           174     result without a block end in ``no_adapt``
+m13 tracker ``lth_eq_monitor.sv:246``       datapath ``+`` to ``-`` in the error scaling                    killed           175     ``MON_ERR_X`` in ``no_adapt``
+m14 tracker ``lth_eq_monitor.sv:284``       control  reset value of ``monitor_regs_xcorr_high`` to ``1'b1`` killed           166     ``xcorr_high`` in ``no_adapt``, ``a_high_with_block``
+m15 tracker ``lth_eq_tracker_lane.sv:62``   datapath ``>>>`` to ``>>`` in the output rounding               survived, waived 140     none, equivalent (eqy proof passed in 113 s)
+m16 tracker ``lth_eq_tracker_lane.sv:134``  datapath ``+`` to ``-`` in the rotation sum                     killed           141     ``out_sym`` in ``adapt_gaps``
+m17 tracker ``lth_eq_tracker_lane.sv:163``  datapath ``sym_im[1]`` to ``[1+1]``                             killed           135     ``out_sym`` in ``no_adapt``
+m18 tracker ``lth_eq_tracker_lane.sv:187``  datapath ``-`` to ``+`` in the cross term                       killed           166     ``MON_XCORR`` in ``no_adapt``
+m19 tracker ``lth_eq_tracker_loop.sv:94``   datapath ``(J_W + 1)'`` to ``(J_W - 1)'``                       killed           166     ``a_j_takes_step``
+m20 tracker ``lth_eq_tracker_loop.sv:166``  control  ``beat_valid[0]`` to ``[0+1]`` in the queue pop        killed           159     ``a_pop_per_beat``
+m21 tracker ``lth_eq_tracker_loop.sv:187``  control  ``+`` to ``-`` in the queue write pointer              killed           133     ``a_step_reaches_beat``
+m22 tracker ``lth_eq_tracker_loop.sv:394``  datapath unary ``-`` to ``+`` in the norm update                killed           135     ``J`` readback in ``adapt_gaps``
+m23 adapt   ``lth_eq_adapt.sv:228``         control  reset value of ``valid_s1`` to ``1'b1``                killed           168     tap readback
+m24 adapt   ``lth_eq_adapt_dft.sv:67``      control  ``clamped`` preset ``1'b1`` to ``1'b0``                killed           173     tap clamp pulse
+m25 adapt   ``lth_eq_adapt_dft.sv:201``     control  reset value of ``run_d3`` to ``1'b1``                  killed           193     bank write after reset
+m26 adapt   ``lth_eq_adapt_dft.sv:210``     control  ``&`` to ``|`` in ``out_sat``                          killed           254     tap clamp pulse
+m27 regs    ``lth_eq_regs.sv:229``          control  ``==`` to ``!=`` in ``select_mon``                     killed           62      ``reset_values``
+m28 regs    ``lth_eq_regs.sv:258``          control  ``&`` to ``|`` in ``write_irq_mask``                   killed           90      ``reset_values``
+m29 regs    ``lth_eq_regs.sv:259``          control  ``&`` to ``|`` in ``write_adapt``                      killed           82      ``errors``
+m30 regs    ``lth_eq_regs.sv:348``          datapath ``&`` to ``|`` in ``init_travelling``                  killed           47      ``commit_basic``
+=== ======= =============================== ======== ====================================================== ================ ======= ==================================================
+
+Every tracker row except m15 is killed by the regular tests, so the norm run
+that the rows leave out would not have changed a verdict.
+
+Most of a row's time is its build. The tracker testbench used to call its
+timed test task from seven places, and each call was inlined with its own copy
+of the output checks unrolled over the lanes. It now runs those tests from one
+call, which cut the generated model from 11.4 MB to 3.9 MB without changing
+the stimulus or a result. Its build and run at ``LANES = 4`` took 422 s before
+and 80 s after, on one core each under the load above. The share still took
+nearly 30 minutes on that machine, so its budget of about 10 minutes in
+``make ci`` was not met there. It has not been timed on an idle machine.
 
 Survivors
 ---------
@@ -153,7 +164,7 @@ two shifts fill differently. The mutant is equivalent for every input, and it
 is waived in ``dv/eq/mutants/waivers.txt``. ``dv/eq/mutants/proofs/m15.eqy``
 proves it with eqy. ``scripts/mutants.sh`` copies the RTL twice, plants the
 row's fault in the second copy and proves the lane module of the two copies
-equivalent, which takes about a minute. A proof that does not pass
+equivalent, which took 113 s in the run above. A proof that does not pass
 fails the run. As a check of the proof itself, the same setup with the
 rounding bias subtracted instead of added fails. m15 is the only waived row.
 
