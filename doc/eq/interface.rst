@@ -269,21 +269,29 @@ from fully mixed polarizations while the loop is out of lock, plus six
 standard deviations of the push of random data. The data term falls as
 ``1/sqrt(LANES)``.
 
-========= ================== ======== =====================
-``LANES`` Smallest ``MU_J``  ``B``    Measured, model
-========= ================== ======== =====================
-4         14                 0.60     0.26
-8         15                 0.45     0.17
-16        16                 0.35     0.15
-32        17                 0.30     0.15
-64        18                 0.25     0.15
-128       19                 0.25     0.15
-========= ================== ======== =====================
+========= ================== ======== ================ ================
+``LANES`` Smallest ``MU_J``  ``B``    Measured, model  Measured, RTL
+========= ================== ======== ================ ================
+4         14                 0.60     0.26             0.23
+8         15                 0.45     0.17             0.18
+16        16                 0.35     0.15             0.12
+32        17                 0.30     0.15             0.11
+64        18                 0.25     0.15             0.09
+128       19                 0.25     0.15             not run
+========= ================== ======== ================ ================
 
-The measured column is the largest deviation over three runs of 200,000 beats
+The model column is the largest deviation over three runs of 200,000 beats
 of 64-QAM and one run of 100,000 beats of QPSK, both at an ESN0 of 15 dB,
 starting fully mixed and turning by 5.2e-4 and 2e-3 radian a beat in turn.
 The loop follows the first rate and loses lock at the second.
+
+The RTL column comes from the tracker unit test ``norm_long_run``, which
+drives 200,000 beats of the 64-QAM case through the tracker at the smallest
+``MU_J`` and fails if the deviation of any beat is above ``B``. It was run
+with seeds 1 to 3 at ``LANES = 4`` and with seed 1 at 8 to 64 lanes. The
+unit's own list holds 4, 8 and 16 lanes, so 32 and 64 were built for this.
+The same test fails at ``MU_J = 12`` for ``LANES = 4``, two shifts below the
+range, and passes at 13 with 0.56.
 
 A gain error between the output and the ring is not covered. It pulls the
 norm towards the gain that the ring asks for until the taps take it over. For
