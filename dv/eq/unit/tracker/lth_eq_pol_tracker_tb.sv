@@ -533,8 +533,12 @@ module lth_eq_pol_tracker_tb #(
     if (norm_bound > 0.0) begin
       test_checks++;
       if (deviation > norm_bound) begin
-        fail($sformatf("beat %0d | |a|^2+|b|^2 - 1 | = %0.4f above the bound %0.2f", beats_out,
-                       deviation, norm_bound));
+        fail($sformatf(
+             "beat %0d | |a|^2+|b|^2 - 1 | = %0.4f above the bound %0.2f",
+             beats_out,
+             deviation,
+             norm_bound
+             ));
       end
     end
   endtask
