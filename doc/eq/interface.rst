@@ -277,7 +277,7 @@ standard deviations of the push of random data. The data term falls as
 16        16                 0.35     0.15             0.12
 32        17                 0.30     0.15             0.11
 64        18                 0.25     0.15             0.09
-128       19                 0.25     0.15             not run
+128       19                 0.25     0.15             0.09
 ========= ================== ======== ================ ================
 
 The model column is the largest deviation over three runs of 200,000 beats
@@ -288,8 +288,9 @@ The loop follows the first rate and loses lock at the second.
 The RTL column comes from the tracker unit test ``norm_long_run``, which
 drives 200,000 beats of the 64-QAM case through the tracker at the smallest
 ``MU_J`` and fails if the deviation of any beat is above ``B``. It was run
-with seeds 1 to 3 at ``LANES = 4`` and with seed 1 at 8 to 64 lanes. The
-unit's own list holds 4, 8 and 16 lanes, so 32 and 64 were built for this.
+with seeds 1 to 3 at ``LANES = 4`` and with seed 1 at 8 to 128 lanes. The
+unit's own list holds 4, 8 and 16 lanes, so 32, 64 and 128 were built for
+this.
 The same test fails at ``MU_J = 12`` for ``LANES = 4``, two shifts below the
 range, and passes at 13 with 0.56.
 
