@@ -294,6 +294,12 @@ this.
 The same test fails at ``MU_J = 12`` for ``LANES = 4``, two shifts below the
 range, and passes at 13 with 0.56.
 
+In those builds at 32 to 128 lanes, the unit's other tests failed on
+``MON_ERR_X`` and ``MON_ERR_Y``. With random rings the model's value passed
+``2**32`` and the register held its low 32 bits, because the rule for
+``MON_ERR_P`` under Monitors and counters says neither that the result
+saturates nor that it wraps. This is open.
+
 A gain error between the output and the ring is not covered. It pulls the
 norm towards the gain that the ring asks for until the taps take it over. For
 example, the model with the plant's input 1.4 times the ring's scale reaches
