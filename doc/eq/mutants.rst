@@ -149,10 +149,13 @@ Most of a row's time is its build. The tracker testbench used to call its
 timed test task from seven places, and each call was inlined with its own copy
 of the output checks unrolled over the lanes. It now runs those tests from one
 call, which cut the generated model from 11.4 MB to 3.9 MB without changing
-the stimulus or a result. Its build and run at ``LANES = 4`` took 422 s before
-and 80 s after, on one core each under the load above. The share still took
-nearly 30 minutes on that machine, so its budget of about 10 minutes in
-``make ci`` was not met there. It has not been timed on an idle machine.
+the stimulus or a result. The build and run of a tracker row's test took 422 s
+before and 80 s after. The accumulator clamp bench, which the tap engine rows
+leave out, took 343 s to build and run, and the rest of a tap engine row 270 s.
+Each pair ran side by side, one core each, on the same shared machine.
+
+The share still took nearly 30 minutes there, so its budget of about 10
+minutes in ``make ci`` was not met. It has not been timed on an idle machine.
 
 Survivors
 ---------
