@@ -28,6 +28,7 @@
   real static_snr;
   real static_snr_real;
   real static_phase_rms;
+  real static_phase_rms_real;
   int static_blocks;
 
   // Feeds the RTL's output beats and the real path's beats to the block fits.
@@ -169,6 +170,7 @@
     real real_snr;
     real phase;
     real phase_sum;
+    real real_phase_sum;
     int real_blocks;
     drain();
     void'(static_flush(0));
@@ -178,6 +180,7 @@
     static_snr = 0.0;
     static_snr_real = 0.0;
     phase_sum = 0.0;
+    real_phase_sum = 0.0;
     static_blocks = 0;
     real_blocks = 0;
     while (lth_eq_perf_block(0, snr, phase) != 0) begin
@@ -187,6 +190,7 @@
     end
     while (lth_eq_perf_block(1, real_snr, phase) != 0) begin
       static_snr_real += real_snr;
+      real_phase_sum += phase * phase;
       real_blocks++;
     end
     checks++;
@@ -196,6 +200,7 @@
     static_snr /= blocks;
     static_snr_real /= blocks;
     static_phase_rms = $sqrt(phase_sum / blocks);
+    static_phase_rms_real = $sqrt(real_phase_sum / blocks);
   endtask
 
   function automatic string static_number(real value, int digits);
@@ -232,6 +237,8 @@
     read_state();
     $display("INFO %0d blocks: RTL %0.3f dB, real path %0.3f dB, input %0.1f dB", static_blocks,
              static_snr, static_snr_real, esn0);
+    $display("INFO relative phase: RTL %0.4f rad rms, real path %0.4f rad rms", static_phase_rms,
+             static_phase_rms_real);
     static_figure("snr_loss_db", esn0 - static_snr, allowed, static_abs(esn0 - static_snr) <= allowed);
     static_figure("arith_loss_db", static_snr_real - static_snr, STATIC_ARITH_LOSS,
                   static_abs(static_snr_real - static_snr) <= STATIC_ARITH_LOSS, 3);
