@@ -6,10 +6,17 @@
   localparam real STATIC_BAUD = 61.44e9;
   localparam int STATIC_BLOCK_BEATS = 1024 / LANES;
 
-  // Convergence schedule in beats, and the measurement in blocks of 1,024 symbols
-  localparam int STATIC_CMA_BEATS = 16384;
-  localparam int STATIC_RD_BEATS = 8192;
-  localparam int STATIC_FINE_BEATS = 24576;
+  // Convergence schedule: constant modulus, radius directed, fine steps, settling
+  localparam int STATIC_STAGES = 4;
+  localparam int STATIC_SETTLING = STATIC_STAGES - 1;
+  localparam int STATIC_STAGE_BEATS[STATIC_STAGES] = '{16384, 8192, 24576, 32768};
+  localparam int STATIC_STAGE_MU_H[STATIC_STAGES] = '{9, 9, 11, 12};
+  localparam int STATIC_STAGE_MU_J[STATIC_STAGES] = '{18, 18, 20, 21};
+  localparam int STATIC_STAGE_MU_P[STATIC_STAGES] = '{10, 10, 13, 15};
+  localparam string STATIC_STAGE_NAME[STATIC_STAGES] = '{"constant modulus", "radius directed",
+                                                         "fine steps", "settling"};
+
+  // Measurement in blocks of 1,024 symbols
   localparam int STATIC_MEASURE_BLOCKS = 128;
   localparam int STATIC_NTAPS_NARROW = 17;
 
@@ -89,19 +96,19 @@
     end
   endtask
 
-  // Link settings of the three stages
-  function automatic cfg_t static_cfg(int modulation, bit radius_directed, bit fine);
+  // Link settings of a stage
+  function automatic cfg_t static_cfg(int modulation, int stage);
     cfg_t c;
     int ring[64];
     c = cfg_reset();
     c.adapt = 7;
-    c.mu_h = fine ? 11 : 9;
-    c.mu_j = fine ? 20 : 18;
-    c.mu_p = fine ? 13 : 10;
+    c.mu_h = STATIC_STAGE_MU_H[stage];
+    c.mu_j = STATIC_STAGE_MU_J[stage];
+    c.mu_p = STATIC_STAGE_MU_P[stage];
     c.ring_shift = (modulation == 2) ? 10 : 9;
     c.period = U;
     c.mon_block = 10;
-    lth_eq_ring(radius_directed ? 1 : 0, modulation, RING_SCALE, c.ring_shift, ring);
+    lth_eq_ring((stage > 0) ? 1 : 0, modulation, RING_SCALE, c.ring_shift, ring);
     c.ring = ring;
     return c;
   endfunction
@@ -150,18 +157,12 @@
 
   task automatic static_converge(int modulation);
     static_load_matched_filter();
-    write_cfg(static_cfg(modulation, 0, 0));
-    commit(1);
-    static_run(STATIC_CMA_BEATS);
-    static_stage_end("constant modulus");
-    write_cfg(static_cfg(modulation, 1, 0));
-    commit();
-    static_run(STATIC_RD_BEATS);
-    static_stage_end("radius directed");
-    write_cfg(static_cfg(modulation, 1, 1));
-    commit();
-    static_run(STATIC_FINE_BEATS);
-    static_stage_end("fine steps");
+    for (int stage = 0; stage < STATIC_STAGES; stage++) begin
+      write_cfg(static_cfg(modulation, stage));
+      commit(stage == 0);
+      static_run(STATIC_STAGE_BEATS[stage]);
+      static_stage_end(STATIC_STAGE_NAME[stage]);
+    end
   endtask
 
   // Mean block SNR of both paths and the rms relative phase over the next blocks
@@ -257,7 +258,7 @@
     allowed = (modulation == 2) ? STATIC_LOSS_64QAM : STATIC_LOSS_16QAM;
     static_plant(modulation, 0.0, 0.0);
     static_converge(modulation);
-    c = static_cfg(modulation, 1, 1);
+    c = static_cfg(modulation, STATIC_SETTLING);
     c.ntaps = STATIC_NTAPS_NARROW;
     write_cfg(c);
     commit();
@@ -277,7 +278,7 @@
     cfg_t c;
     static_plant(1, freq_offset, linewidth);
     static_converge(1);
-    c = static_cfg(1, 1, 1);
+    c = static_cfg(1, STATIC_SETTLING);
     c.adapt = 0;
     write_cfg(c);
     commit();
