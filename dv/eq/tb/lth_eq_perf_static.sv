@@ -36,6 +36,8 @@
   real static_snr_real;
   real static_phase_rms;
   real static_phase_rms_real;
+  real static_quarter_snr[4];
+  real static_quarter_snr_real[4];
   int static_blocks;
 
   // Feeds the RTL's output beats and the real path's beats to the block fits.
@@ -184,12 +186,18 @@
     real_phase_sum = 0.0;
     static_blocks = 0;
     real_blocks = 0;
+    static_quarter_snr = '{default: 0.0};
+    static_quarter_snr_real = '{default: 0.0};
     while (lth_eq_perf_block(0, snr, phase) != 0) begin
+      if (static_blocks < blocks)
+        static_quarter_snr[static_blocks * 4 / blocks] += snr * 4 / blocks;
       static_snr += snr;
       phase_sum += phase * phase;
       static_blocks++;
     end
     while (lth_eq_perf_block(1, real_snr, phase) != 0) begin
+      if (real_blocks < blocks)
+        static_quarter_snr_real[real_blocks * 4 / blocks] += real_snr * 4 / blocks;
       static_snr_real += real_snr;
       real_phase_sum += phase * phase;
       real_blocks++;
@@ -248,6 +256,30 @@
     static_verdict();
   endtask
 
+  // Share of each filter's energy outside the narrowed window, read as software would
+  task automatic static_edge_energy();
+    logic [31:0] re;
+    logic [31:0] im;
+    real power;
+    real centre;
+    real tail;
+    for (int f = 0; f < 4; f++) begin
+      centre = 0.0;
+      tail = 0.0;
+      for (int t = 0; t < TAPS_MAX; t++) begin
+        reg_write(ADDR_TAP_SEL, {19'd0, 1'b0, 2'd0, 2'(f), 2'd0, 6'(t)});
+        reg_read(ADDR_TAP_RE, re);
+        reg_read(ADDR_TAP_IM, im);
+        power = real'($signed(re)) ** 2 + real'($signed(im)) ** 2;
+        if (static_abs(real'(t - (TAPS_MAX - 1) / 2)) <= (STATIC_NTAPS_NARROW - 1) / 2)
+          centre += power;
+        else tail += power;
+      end
+      $display("INFO filter %0d: %0.2f%% of its energy outside the %0d centre taps", f,
+               100.0 * tail / (centre + tail), STATIC_NTAPS_NARROW);
+    end
+  endtask
+
   // NTAPS narrowed on the converged filter while it goes on adapting
   task automatic test_static_narrow(int modulation);
     cfg_t c;
@@ -258,6 +290,7 @@
     allowed = (modulation == 2) ? STATIC_LOSS_64QAM : STATIC_LOSS_16QAM;
     static_plant(modulation, 0.0, 0.0);
     static_converge(modulation);
+    static_edge_energy();
     c = static_cfg(modulation, STATIC_SETTLING);
     c.ntaps = STATIC_NTAPS_NARROW;
     write_cfg(c);
@@ -268,6 +301,11 @@
     read_state();
     $display("INFO %0d blocks at NTAPS %0d: RTL %0.3f dB, real path %0.3f dB, input %0.1f dB",
              static_blocks, STATIC_NTAPS_NARROW, static_snr, static_snr_real, esn0);
+    $display("INFO quarters of the window: RTL %0.3f %0.3f %0.3f %0.3f dB", static_quarter_snr[0],
+             static_quarter_snr[1], static_quarter_snr[2], static_quarter_snr[3]);
+    $display("INFO quarters of the window: real path %0.3f %0.3f %0.3f %0.3f dB",
+             static_quarter_snr_real[0], static_quarter_snr_real[1], static_quarter_snr_real[2],
+             static_quarter_snr_real[3]);
     static_figure("snr_loss_db", esn0 - static_snr, allowed, static_abs(esn0 - static_snr) <= allowed);
     static_verdict();
   endtask
