@@ -59,7 +59,7 @@ load set gets the 33 centre taps of the root-raised-cosine pulse (roll-off
 only from that noise, at a rate proportional to the noise power, which takes
 far longer than a simulation can run and costs up to 3 dB meanwhile.
 
-Converged then means the three stages below, each a commit of these link
+Converged then means the four stages below, each a commit of these link
 settings, and every measurement follows the last stage with its settings and
 adaptation still on:
 
@@ -69,11 +69,12 @@ Stage             Beats    Periods Ring table       ``MU_H`` ``MU_J`` ``MU_P``
 Constant modulus  16,384   128     constant modulus 9        18       10
 Radius directed   8,192    64      radius directed  9        18       10
 Fine steps        24,576   192     radius directed  11       20       13
+Settling          32,768   256     radius directed  12       21       15
 ================= ======== ======= ================ ======== ======== ========
 
-The first period end serves the initialization, so the stages give 127, 64
-and 192 tap updates. In every stage ``ADAPT = 7`` (``ADAPT_H``, ``ADAPT_J`` and ``PHASE_EN``),
-``UPDATE_PERIOD = U`` and ``MON_BLOCK = 10``. The ring tables follow the link
+The first period end serves the initialization, so the stages give 127, 64,
+192 and 256 tap updates. In every stage ``ADAPT = 7`` (``ADAPT_H``,
+``ADAPT_J`` and ``PHASE_EN``), ``UPDATE_PERIOD = U`` and ``MON_BLOCK = 10``. The ring tables follow the link
 settings of the Louth-EQ interface specification for 128 LSB per unit symbol
 amplitude. ``RING_SHIFT`` is 9 for 16QAM and 10 for 64QAM. Note that 64QAM
 needs the larger shift, because its corner points have a power of 38,229 in
@@ -87,6 +88,15 @@ constant-modulus cost. The equalizer escapes it only after several thousand
 beats, and a switch to the radius-directed table before that can hold it
 there. At the end of each stage the test reads ``MON_ERR_X``, ``MON_ERR_Y`` and
 ``CNT_UPDATES`` and prints them with the SNR of the last blocks.
+
+The settling stage is there for the relative phase of the outputs. The
+tracker turns the two outputs against each other by a fixed step every beat
+and takes only the direction from its detector, so the relative phase jitters
+by an amount that grows with the step. Settling takes a quarter of the fine
+step (``MU_P`` 15 against 13) and half the tap and tracker steps, which feed
+noise into the relative phase as well. The smaller step also pulls in four
+times more slowly, and the stage is long to let the loop forget the jitter it
+had at the end of the fine steps.
 
 Arithmetic loss
 ---------------
@@ -117,6 +127,35 @@ modulo pi/2 into [-pi/4, pi/4). The figure ``phase_rms_rad`` is its rms over
 the 128 blocks and must be at most 0.01 rad. It includes the fit's own
 error, about 0.004 rad rms per block at 18.4 dB and 0.002 rad at 24.5 dB. The
 figure is taken in every static channel test.
+
+Only the tracker's phase step holds the relative phase, because the
+radius-directed error does not change when the outputs turn against each
+other. The detector sees the fourth powers of four lanes a beat, rounded to a
+few LSB, and passes on only the sign of their cross product. At 64QAM the
+fourth powers of most symbols say little about the phase, so the loop learns
+slowly and the relative phase wanders about zero. The figure of one
+128-block window therefore depends on where the window falls.
+
+The test prints the real path's figure beside the RTL's (``INFO relative
+phase``). The table gives both with the fine steps as the last stage and
+with the settling stage of `Convergence`_, in rad rms:
+
+================ ==== ================ ================ ================ ================
+Test             Seed Fine steps, RTL  Fine steps, real Settling, RTL    Settling, real
+================ ==== ================ ================ ================ ================
+``static_16qam`` 1    0.0063           0.0078           0.0082           0.0054
+``static_16qam`` 2    0.0052           0.0072           0.0051           0.0052
+``static_64qam`` 1    0.0117           0.0076           0.0035           0.0066
+``static_64qam`` 2    0.0080           0.0061           0.0050           0.0056
+================ ==== ================ ================ ================ ================
+
+The gap between the RTL and the real path in one window is of the size of the
+wander and changes sign from case to case. We therefore read the miss of
+``static_64qam`` seed 1 with the fine steps (0.0117 rad) as the loop's own
+jitter and not as an effect of the rounding. With the settling stage no
+figure of either path is above 0.0082 rad, and the 64QAM cases gain the most.
+The RTL's figure for ``static_16qam`` seed 1 rose from 0.0063 to 0.0082 rad
+while the real path's fell, so that case now has the least margin.
 
 Frequency offset and phase noise
 --------------------------------
@@ -154,9 +193,33 @@ Narrowed filter
 ---------------
 
 On a converged filter, ``NTAPS`` is narrowed from 33 to 17 by a commit of the
-fine-step settings, and the filter goes on adapting. From two update periods
-after the commit, the SNR over 128 blocks must meet the static channel's
-target. The figure is ``snr_loss_db`` as above.
+settling stage's settings, and the filter goes on adapting. From two update
+periods after the commit, the SNR over 128 blocks must meet the static
+channel's target. The figure is ``snr_loss_db`` as above. Before the commit
+the test reads the working taps over APB and prints the share of each
+filter's energy outside the 17 centre taps, and after the measurement it
+prints the SNR of each quarter of the window for both paths.
+
+``narrow_64qam`` misses the target, and the real path misses it by the same
+amount, so the loss does not come from the arithmetic:
+
+================ ============== ============== ================ =========================
+Test             Cut in xx, yy  Cut in xy, yx  Loss, RTL (real) Loss by quarter, RTL
+================ ============== ============== ================ =========================
+``narrow_16qam`` 0.23%, 0.20%   0.42%, 0.39%   0.308 (0.305) dB 0.35, 0.29, 0.28, 0.31 dB
+``narrow_64qam`` 0.31%, 0.31%   0.69%, 0.66%   1.435 (1.429) dB 1.54, 1.45, 1.38, 1.37 dB
+================ ============== ============== ================ =========================
+
+The second and third columns give the share of the energy of ``h_xx`` and
+``h_yy``, and of ``h_xy`` and ``h_yx``, that the cut removes. These taps hold
+the outer part of the response that the filter learned over 33 taps. Their
+loss leaves an error that is small against the noise at 18.4 dB but not at
+24.5 dB, so the same cut costs 0.31 dB on 16QAM and 1.43 dB on 64QAM (the
+real path gives 23.071 dB against the 24.5 dB input). The adaptation then reshapes the 17 remaining taps, but at the
+settling steps it wins back less than 0.2 dB within the window, as the
+quarters show. The 64QAM figure is therefore set by how far the filter has
+recovered from the cut when the window starts, and not by the arithmetic. We
+have not measured the loss of a 17-tap filter that has fully adapted.
 
 Tests
 -----
@@ -171,3 +234,22 @@ Test             Seeds   Figures
 ``offset_up``    1       ``snr_change_db`` at +100 MHz with phase noise
 ``offset_down``  2       ``snr_change_db`` at -100 MHz with phase noise
 ================ ======= =========================================================
+
+The figures below were measured with the schedule of `Convergence`_ on the
+build at ``OPT=-O2``, one run per case (``make -C dv/eq/tb run VARIANT=l16
+TEST=<test> SEED=<seed>``). Every static channel and offset case passes, and
+``narrow_64qam`` misses its target for the reason given under `Narrowed
+filter`_.
+
+================ ==== =============== ================= ================= ================= ======
+Test             Seed ``snr_loss_db`` ``arith_loss_db`` ``phase_rms_rad`` ``snr_change_db`` Result
+================ ==== =============== ================= ================= ================= ======
+``static_16qam`` 1    0.13            0.003             0.0082                              Pass
+``static_16qam`` 2    0.12            0.004             0.0051                              Pass
+``static_64qam`` 1    0.23            0.014             0.0035                              Pass
+``static_64qam`` 2    0.21            0.012             0.0050                              Pass
+``narrow_16qam`` 1    0.31                                                                  Pass
+``narrow_64qam`` 1    1.43                                                                  Fail
+``offset_up``    1                                                        -0.002            Pass
+``offset_down``  2                                                        -0.001            Pass
+================ ==== =============== ================= ================= ================= ======

@@ -6,7 +6,7 @@
   localparam real STATIC_BAUD = 61.44e9;
   localparam int STATIC_BLOCK_BEATS = 1024 / LANES;
 
-  // Convergence schedule: constant modulus, radius directed, fine steps, settling
+  // Convergence schedule by stage
   localparam int STATIC_STAGES = 4;
   localparam int STATIC_SETTLING = STATIC_STAGES - 1;
   localparam int STATIC_STAGE_BEATS[STATIC_STAGES] = '{16384, 8192, 24576, 32768};
