@@ -214,12 +214,15 @@ The second and third columns give the share of the energy of ``h_xx`` and
 ``h_yy``, and of ``h_xy`` and ``h_yx``, that the cut removes. These taps hold
 the outer part of the response that the filter learned over 33 taps. Their
 loss leaves an error that is small against the noise at 18.4 dB but not at
-24.5 dB, so the same cut costs 0.31 dB on 16QAM and 1.43 dB on 64QAM (the
-real path gives 23.071 dB against the 24.5 dB input). The adaptation then reshapes the 17 remaining taps, but at the
-settling steps it wins back less than 0.2 dB within the window, as the
-quarters show. The 64QAM figure is therefore set by how far the filter has
-recovered from the cut when the window starts, and not by the arithmetic. We
-have not measured the loss of a 17-tap filter that has fully adapted.
+24.5 dB, so a cut of this size costs 0.31 dB on 16QAM and 1.43 dB on 64QAM
+(the real path gives 23.071 dB against the 24.5 dB input). The adaptation
+then reshapes the 17 remaining taps, but at the settling steps it wins back
+less than 0.2 dB within the window, as the quarters show. Without the
+settling stage, where the cut is made with the fine-step settings, the figure
+was 1.38 dB (real path 1.37 dB). The 64QAM figure is therefore set by how far
+the filter has recovered from the cut when the window starts, and not by the
+arithmetic. We have not measured the loss of a 17-tap filter that has fully
+adapted.
 
 Tests
 -----
