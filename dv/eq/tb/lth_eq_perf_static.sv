@@ -6,10 +6,17 @@
   localparam real STATIC_BAUD = 61.44e9;
   localparam int STATIC_BLOCK_BEATS = 1024 / LANES;
 
-  // Convergence schedule in beats, and the measurement in blocks of 1,024 symbols
-  localparam int STATIC_CMA_BEATS = 16384;
-  localparam int STATIC_RD_BEATS = 8192;
-  localparam int STATIC_FINE_BEATS = 24576;
+  // Convergence schedule by stage
+  localparam int STATIC_STAGES = 4;
+  localparam int STATIC_SETTLING = STATIC_STAGES - 1;
+  localparam int STATIC_STAGE_BEATS[STATIC_STAGES] = '{16384, 8192, 24576, 32768};
+  localparam int STATIC_STAGE_MU_H[STATIC_STAGES] = '{9, 9, 11, 12};
+  localparam int STATIC_STAGE_MU_J[STATIC_STAGES] = '{18, 18, 20, 21};
+  localparam int STATIC_STAGE_MU_P[STATIC_STAGES] = '{10, 10, 13, 15};
+  localparam string STATIC_STAGE_NAME[STATIC_STAGES] = '{"constant modulus", "radius directed",
+                                                         "fine steps", "settling"};
+
+  // Measurement in blocks of 1,024 symbols
   localparam int STATIC_MEASURE_BLOCKS = 128;
   localparam int STATIC_NTAPS_NARROW = 17;
 
@@ -28,6 +35,9 @@
   real static_snr;
   real static_snr_real;
   real static_phase_rms;
+  real static_phase_rms_real;
+  real static_quarter_snr[4];
+  real static_quarter_snr_real[4];
   int static_blocks;
 
   // Feeds the RTL's output beats and the real path's beats to the block fits.
@@ -88,19 +98,19 @@
     end
   endtask
 
-  // Link settings of the three stages
-  function automatic cfg_t static_cfg(int modulation, bit radius_directed, bit fine);
+  // Link settings of a stage
+  function automatic cfg_t static_cfg(int modulation, int stage);
     cfg_t c;
     int ring[64];
     c = cfg_reset();
     c.adapt = 7;
-    c.mu_h = fine ? 11 : 9;
-    c.mu_j = fine ? 20 : 18;
-    c.mu_p = fine ? 13 : 10;
+    c.mu_h = STATIC_STAGE_MU_H[stage];
+    c.mu_j = STATIC_STAGE_MU_J[stage];
+    c.mu_p = STATIC_STAGE_MU_P[stage];
     c.ring_shift = (modulation == 2) ? 10 : 9;
     c.period = U;
     c.mon_block = 10;
-    lth_eq_ring(radius_directed ? 1 : 0, modulation, RING_SCALE, c.ring_shift, ring);
+    lth_eq_ring((stage > 0) ? 1 : 0, modulation, RING_SCALE, c.ring_shift, ring);
     c.ring = ring;
     return c;
   endfunction
@@ -149,18 +159,12 @@
 
   task automatic static_converge(int modulation);
     static_load_matched_filter();
-    write_cfg(static_cfg(modulation, 0, 0));
-    commit(1);
-    static_run(STATIC_CMA_BEATS);
-    static_stage_end("constant modulus");
-    write_cfg(static_cfg(modulation, 1, 0));
-    commit();
-    static_run(STATIC_RD_BEATS);
-    static_stage_end("radius directed");
-    write_cfg(static_cfg(modulation, 1, 1));
-    commit();
-    static_run(STATIC_FINE_BEATS);
-    static_stage_end("fine steps");
+    for (int stage = 0; stage < STATIC_STAGES; stage++) begin
+      write_cfg(static_cfg(modulation, stage));
+      commit(stage == 0);
+      static_run(STATIC_STAGE_BEATS[stage]);
+      static_stage_end(STATIC_STAGE_NAME[stage]);
+    end
   endtask
 
   // Mean block SNR of both paths and the rms relative phase over the next blocks
@@ -169,6 +173,7 @@
     real real_snr;
     real phase;
     real phase_sum;
+    real real_phase_sum;
     int real_blocks;
     drain();
     void'(static_flush(0));
@@ -178,15 +183,23 @@
     static_snr = 0.0;
     static_snr_real = 0.0;
     phase_sum = 0.0;
+    real_phase_sum = 0.0;
     static_blocks = 0;
     real_blocks = 0;
+    static_quarter_snr = '{default: 0.0};
+    static_quarter_snr_real = '{default: 0.0};
     while (lth_eq_perf_block(0, snr, phase) != 0) begin
+      if (static_blocks < blocks)
+        static_quarter_snr[static_blocks * 4 / blocks] += snr * 4 / blocks;
       static_snr += snr;
       phase_sum += phase * phase;
       static_blocks++;
     end
     while (lth_eq_perf_block(1, real_snr, phase) != 0) begin
+      if (real_blocks < blocks)
+        static_quarter_snr_real[real_blocks * 4 / blocks] += real_snr * 4 / blocks;
       static_snr_real += real_snr;
+      real_phase_sum += phase * phase;
       real_blocks++;
     end
     checks++;
@@ -196,6 +209,7 @@
     static_snr /= blocks;
     static_snr_real /= blocks;
     static_phase_rms = $sqrt(phase_sum / blocks);
+    static_phase_rms_real = $sqrt(real_phase_sum / blocks);
   endtask
 
   function automatic string static_number(real value, int digits);
@@ -232,12 +246,38 @@
     read_state();
     $display("INFO %0d blocks: RTL %0.3f dB, real path %0.3f dB, input %0.1f dB", static_blocks,
              static_snr, static_snr_real, esn0);
+    $display("INFO relative phase: RTL %0.4f rad rms, real path %0.4f rad rms", static_phase_rms,
+             static_phase_rms_real);
     static_figure("snr_loss_db", esn0 - static_snr, allowed, static_abs(esn0 - static_snr) <= allowed);
     static_figure("arith_loss_db", static_snr_real - static_snr, STATIC_ARITH_LOSS,
                   static_abs(static_snr_real - static_snr) <= STATIC_ARITH_LOSS, 3);
     static_figure("phase_rms_rad", static_phase_rms, STATIC_PHASE_RMS,
                   static_phase_rms <= STATIC_PHASE_RMS, 4);
     static_verdict();
+  endtask
+
+  // Share of each filter's energy outside the narrowed window, read as software would
+  task automatic static_edge_energy();
+    logic [31:0] re;
+    logic [31:0] im;
+    real power;
+    real centre;
+    real tail;
+    for (int f = 0; f < 4; f++) begin
+      centre = 0.0;
+      tail = 0.0;
+      for (int t = 0; t < TAPS_MAX; t++) begin
+        reg_write(ADDR_TAP_SEL, {19'd0, 1'b0, 2'd0, 2'(f), 2'd0, 6'(t)});
+        reg_read(ADDR_TAP_RE, re);
+        reg_read(ADDR_TAP_IM, im);
+        power = real'($signed(re)) ** 2 + real'($signed(im)) ** 2;
+        if (static_abs(real'(t - (TAPS_MAX - 1) / 2)) <= (STATIC_NTAPS_NARROW - 1) / 2)
+          centre += power;
+        else tail += power;
+      end
+      $display("INFO filter %0d: %0.2f%% of its energy outside the %0d centre taps", f,
+               100.0 * tail / (centre + tail), STATIC_NTAPS_NARROW);
+    end
   endtask
 
   // NTAPS narrowed on the converged filter while it goes on adapting
@@ -250,7 +290,8 @@
     allowed = (modulation == 2) ? STATIC_LOSS_64QAM : STATIC_LOSS_16QAM;
     static_plant(modulation, 0.0, 0.0);
     static_converge(modulation);
-    c = static_cfg(modulation, 1, 1);
+    static_edge_energy();
+    c = static_cfg(modulation, STATIC_SETTLING);
     c.ntaps = STATIC_NTAPS_NARROW;
     write_cfg(c);
     commit();
@@ -260,6 +301,11 @@
     read_state();
     $display("INFO %0d blocks at NTAPS %0d: RTL %0.3f dB, real path %0.3f dB, input %0.1f dB",
              static_blocks, STATIC_NTAPS_NARROW, static_snr, static_snr_real, esn0);
+    $display("INFO quarters of the window: RTL %0.3f %0.3f %0.3f %0.3f dB", static_quarter_snr[0],
+             static_quarter_snr[1], static_quarter_snr[2], static_quarter_snr[3]);
+    $display("INFO quarters of the window: real path %0.3f %0.3f %0.3f %0.3f dB",
+             static_quarter_snr_real[0], static_quarter_snr_real[1], static_quarter_snr_real[2],
+             static_quarter_snr_real[3]);
     static_figure("snr_loss_db", esn0 - static_snr, allowed, static_abs(esn0 - static_snr) <= allowed);
     static_verdict();
   endtask
@@ -270,7 +316,7 @@
     cfg_t c;
     static_plant(1, freq_offset, linewidth);
     static_converge(1);
-    c = static_cfg(1, 1, 1);
+    c = static_cfg(1, STATIC_SETTLING);
     c.adapt = 0;
     write_cfg(c);
     commit();
