@@ -1,11 +1,14 @@
   // Acquisition target: software settings and measurement
   localparam int ACQ_PERIOD = 192;
-  localparam int ACQ_MU_H = 7;
+  localparam int ACQ_MU_H = 8;
   localparam int ACQ_MU_J = 18;
-  localparam int ACQ_NTAPS = 17;
+  localparam int ACQ_MU_H_FINE = 10;
+  localparam int ACQ_MU_J_FINE = 20;
+  localparam int ACQ_NTAPS = TAPS_MAX;
   localparam int ACQ_MON_BLOCK = 7;
   localparam int ACQ_CMA_MIN = 16;
   localparam int ACQ_CMA_MAX = 96;
+  localparam int ACQ_FINE_UPDATE = 120;
   localparam int ACQ_SETTLE_SPAN = 8;
   localparam int ACQ_TARGET = 300;
   localparam int ACQ_UPDATES = 900;
@@ -28,13 +31,13 @@
   int acq_update[$];
 
   // The outer 64QAM ring lies above the table's last index at RING_SHIFT = 9
-  function automatic cfg_t acq_cfg(int modulation, bit radius_directed);
+  function automatic cfg_t acq_cfg(int modulation, bit radius_directed, bit fine = 0);
     cfg_t c;
     int ring[64];
     c = cfg_link(modulation, radius_directed);
     c.adapt = 3;
-    c.mu_h = ACQ_MU_H;
-    c.mu_j = ACQ_MU_J;
+    c.mu_h = fine ? ACQ_MU_H_FINE : ACQ_MU_H;
+    c.mu_j = fine ? ACQ_MU_J_FINE : ACQ_MU_J;
     c.ring_shift = (modulation == 2) ? 10 : 9;
     c.ntaps = ACQ_NTAPS;
     c.period = ACQ_PERIOD;
@@ -44,9 +47,22 @@
     return c;
   endfunction
 
-  // Update whose taps the filter uses for beat k, with UPDATE_PERIOD fixed from beat 0
+  // Matched filter of the transmit pulse on both diagonals, nothing across
+  task automatic acq_load_matched_filter();
+    int taps[TAPS_MAX];
+    lth_eq_perf_matched_filter(TAPS_MAX, RING_SCALE / PLANT_SCALE, taps);
+    for (int t = 0; t < TAPS_MAX; t++) begin
+      load_tap(0, t, taps[t], 0);
+      load_tap(1, t, 0, 0);
+      load_tap(2, t, 0, 0);
+      load_tap(3, t, taps[t], 0);
+    end
+  endtask
+
+  // Update whose taps the filter uses for beat k, with UPDATE_PERIOD fixed from beat 0.
+  // The first period end loads the matched filter and is not counted as an update.
   function automatic int acq_update_at(int k);
-    return (k < ACQ_PERIOD - 1 + U) ? 0 : (k - U + 1) / ACQ_PERIOD;
+    return (k < 2 * ACQ_PERIOD - 1 + U) ? 0 : (k - U + 1) / ACQ_PERIOD - 1;
   endfunction
 
   function automatic void acq_collect_blocks();
@@ -101,6 +117,7 @@
     int mapping_changes;
     int acquired;
     int switch_update;
+    int fine_update;
     int updates_read;
     int updates_end;
     int beats;
@@ -120,15 +137,21 @@
              sop_axis[2], pmd_angle);
     snr_feed = 1;
 
-    // Constant modulus from reset
+    // Matched filter and constant modulus from reset
+    acq_load_matched_filter();
     c = acq_cfg(modulation, 0);
     write_cfg(c);
-    commit();
+    commit(1);
+
+    // Run length, and a checkpoint at the end of the first whole monitor block on
+    // the taps of update ACQ_TARGET
+    total = (ACQ_UPDATES + 1) * ACQ_PERIOD + U;
+    checkpoint = (ACQ_TARGET + 1) * ACQ_PERIOD - 1 + U;
+    checkpoint = (((checkpoint + (1 << ACQ_MON_BLOCK) - 1) >> ACQ_MON_BLOCK) + 1) << ACQ_MON_BLOCK;
 
     // Stream one period at a time, software polls the monitors in between
-    total = ACQ_UPDATES * ACQ_PERIOD + U;
-    checkpoint = ACQ_TARGET * ACQ_PERIOD + U + (1 << ACQ_MON_BLOCK);
     switch_update = -1;
+    fine_update = -1;
     beats = 0;
     while (beats < total) begin
       int chunk;
@@ -140,12 +163,18 @@
 
       acq_collect_blocks();
 
-      // Radius directed once MON_ERR has settled
+      // Radius directed once MON_ERR has settled, finer steps later
+      reg_read(ADDR_CNT_UPDATES, data);
+      if (switch_update >= 0 && fine_update < 0 && int'(data) >= ACQ_FINE_UPDATE) begin
+        c = acq_cfg(modulation, 1, 1);
+        write_cfg(c);
+        commit();
+        fine_update = int'(data);
+      end
       if (switch_update < 0) begin
         logic [31:0] err_x;
         logic [31:0] err_y;
         int count;
-        reg_read(ADDR_CNT_UPDATES, data);
         count = int'(data);
         reg_read(ACQ_ADDR_ERR_X, err_x);
         reg_read(ACQ_ADDR_ERR_Y, err_y);
@@ -172,10 +201,10 @@
 
     // The register count confirms the update numbering of the blocks
     checks++;
-    if (updates_read != checkpoint / ACQ_PERIOD || updates_end != total / ACQ_PERIOD ||
-        switch_update < 0)
-      fail_text($sformatf("updates read %0d and %0d, switch at %0d", updates_read, updates_end,
-                          switch_update));
+    if (updates_read != checkpoint / ACQ_PERIOD - 1 || updates_end != total / ACQ_PERIOD - 1 ||
+        switch_update < 0 || fine_update < 0)
+      fail_text($sformatf("updates read %0d and %0d, switch at %0d, finer steps at %0d",
+                          updates_read, updates_end, switch_update, fine_update));
 
     // SNR of each tap update, from the blocks that use its taps alone
     update_sum = new[ACQ_UPDATES];
@@ -217,6 +246,7 @@
     end
 
     $display("INFO perf %s switch_update %0d target -", name, switch_update);
+    $display("INFO perf %s fine_update %0d target -", name, fine_update);
     $display("INFO perf %s converged_snr %0.2f target -", name, converged);
     $display("INFO perf %s snr_at_%0d %0.2f target %0.2f", name, ACQ_TARGET, snr_target,
              converged - ACQ_MARGIN_DB);
