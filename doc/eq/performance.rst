@@ -158,16 +158,123 @@ fine-step settings, and the filter goes on adapting. From two update periods
 after the commit, the SNR over 128 blocks must meet the static channel's
 target. The figure is ``snr_loss_db`` as above.
 
+Acquisition
+-----------
+
+From reset, on a channel it has not seen, the equalizer must separate both
+polarizations and come within 0.5 dB of its own converged SNR within 300 tap
+updates, first on the constant-modulus error and then on the radius-directed
+one. We measure this on 20 channels of the plant: 16QAM at 18.4 dB on seeds 1
+to 10 and 64QAM at 24.5 dB on seeds 11 to 20. The acquisition test draws the
+state of polarization and the principal axes from its own generator, so its
+seed 1 is not the channel of ``static_16qam`` seed 1.
+
+Every channel gets the same software schedule, which is the recommended
+setting for acquisition. Before the first commit, software loads the matched
+filter of `Convergence`_ into the load set and commits with ``INIT``. The
+first period end loads it, and the first tap update follows at the second. The
+start depends only on the transmit pulse, never on the channel.
+
+================= ============================================= ================ ======== ========
+Step              Committed                                     Ring table       ``MU_H`` ``MU_J``
+================= ============================================= ================ ======== ========
+Start             After reset, with ``INIT``                    constant modulus 8        18
+Radius directed   Once ``MON_ERR`` has settled, or at update 96 radius directed  8        18
+Finer steps       At update 120                                 radius directed  10       20
+================= ============================================= ================ ======== ========
+
+Every commit has ``ADAPT = 3`` (``ADAPT_H`` and ``ADAPT_J``), ``NTAPS = 33``,
+``UPDATE_PERIOD = 192`` and ``MON_BLOCK = 7``, and ``RING_SHIFT`` as in
+`Convergence`_. Software polls after every period. It reads ``CNT_UPDATES``
+and, until the switch, the sum of ``MON_ERR_X`` and ``MON_ERR_Y``. The error
+has settled once at least 16 updates have been made and the sum differs from
+its value eight reads earlier by at most 1/32 of that value.
+
+The run lasts 900 tap updates. Each block of 1,024 symbols is credited to the
+update whose taps filtered all of its beats, and a block that spans a bank
+swap is dropped. The SNR of an update is the mean of its blocks, and the
+converged SNR is the mean over the blocks of updates 800 to 899. A channel
+passes when all of the following hold:
+
+* The acquired update is at most 300. It is the first update from which the
+  SNR of every later update stays within 0.5 dB of the converged SNR.
+* From update 300 on, every block has the delay and mapping of the last block,
+  and each polarization's SNR is at least 10 dB.
+* ``MON_XCORR`` over the mean of ``MON_POW_X`` and ``MON_POW_Y`` is at most
+  0.125, both at the end of the first whole monitor block after update 300
+  takes effect and at the end of the run.
+
+=================== ===================================================================
+Figure              Meaning
+=================== ===================================================================
+``switch_update``   ``CNT_UPDATES`` when software switched to radius directed
+``fine_update``     ``CNT_UPDATES`` when software committed the finer steps
+``converged_snr``   Converged SNR in dB
+``snr_at_300``      SNR of update 300, against the converged SNR less 0.5 dB
+``acquired_update`` Acquired update, against 300
+``min_pol_snr``     Lowest SNR of either polarization from update 300 on
+``mapping_changes`` Blocks from update 300 on whose delay or mapping differs from the last
+``xcorr_ratio_300`` Cross-correlation ratio after update 300
+``xcorr_ratio_end`` Cross-correlation ratio at the end
+=================== ===================================================================
+
+The matched filter and the 33 taps are what 64QAM needs. An earlier schedule
+started from the identity filter and kept 17 taps and ``MU_H = 7`` for the
+whole run. It acquired every 16QAM channel by update 193 but no 64QAM channel.
+Those came within 0.5 dB only at 618 to 802 updates, of a converged SNR near
+20 dB that was still rising at update 900. The identity filter passes the
+out-of-band noise, which the taps remove only slowly at 24.5 dB, and 17 taps
+cost about 1.4 dB on 64QAM on the static channel. ``MU_H = 7`` is also too
+coarse for 64QAM. With the matched filter and 33 taps it settled at 21.9 dB on
+seed 11 in the model's bit-true path, against 24.2 dB at ``MU_H = 8``. The
+finer steps add about 0.1 dB to the converged SNR on seed 11.
+
+All 20 channels were run on the RTL with the schedule above, and every one
+passes. Seeds 1 to 10 are 16QAM and 11 to 20 are 64QAM. No block changed its
+delay or mapping from update 300 on. The converged SNR is within 0.1 dB of the
+input SNR for 16QAM and 0.2 dB below it for 64QAM. Every update from update 77
+on is within 0.5 dB of it, so the converged SNR is a settled figure and not
+one that is still rising at the end of the run.
+
+==== ====== ======== ============== =========== ================= ============ ============
+Seed Switch Acquired Converged (dB) At 300 (dB) Worse pol. (dB)   XCORR at 300 XCORR at end
+==== ====== ======== ============== =========== ================= ============ ============
+1    18     22       18.34          18.34       17.73             0.0080       0.0305
+2    19     23       18.34          18.21       17.77             0.0161       0.0180
+3    17     36       18.35          18.35       17.83             0.0283       0.0018
+4    17     21       18.34          18.28       17.81             0.0174       0.0168
+5    17     22       18.34          18.17       17.86             0.0308       0.0321
+6    18     22       18.34          18.35       17.85             0.0323       0.0222
+7    19     24       18.35          18.39       17.85             0.0174       0.0064
+8    18     22       18.36          18.27       17.68             0.0414       0.0114
+9    17     21       18.34          18.33       17.77             0.0358       0.0572
+10   20     25       18.36          18.24       17.77             0.0460       0.0473
+11   19     44       24.30          24.23       23.76             0.0322       0.0227
+12   20     44       24.29          24.21       23.76             0.0275       0.0281
+13   17     37       24.29          24.33       23.80             0.0054       0.0272
+14   19     35       24.29          24.16       23.79             0.0089       0.0262
+15   17     35       24.29          24.31       23.80             0.0120       0.0124
+16   17     37       24.28          24.21       23.77             0.0199       0.0169
+17   18     41       24.30          24.26       23.78             0.0194       0.0215
+18   21     77       24.27          24.23       23.72             0.0121       0.0136
+19   19     65       24.29          24.20       23.80             0.0320       0.0115
+20   16     37       24.29          24.28       23.66             0.0163       0.0260
+==== ====== ======== ============== =========== ================= ============ ============
+
 Tests
 -----
 
-================ ======= =========================================================
-Test             Seeds   Figures
-================ ======= =========================================================
-``static_16qam`` 1, 2    ``snr_loss_db``, ``arith_loss_db``, ``phase_rms_rad``
-``static_64qam`` 1, 2    ``snr_loss_db``, ``arith_loss_db``, ``phase_rms_rad``
-``narrow_16qam`` 1       ``snr_loss_db`` at ``NTAPS = 17``
-``narrow_64qam`` 1       ``snr_loss_db`` at ``NTAPS = 17``
-``offset_up``    1       ``snr_change_db`` at +100 MHz with phase noise
-``offset_down``  2       ``snr_change_db`` at -100 MHz with phase noise
-================ ======= =========================================================
+===================== ======= =========================================================
+Test                  Seeds   Figures
+===================== ======= =========================================================
+``static_16qam``      1, 2    ``snr_loss_db``, ``arith_loss_db``, ``phase_rms_rad``
+``static_64qam``      1, 2    ``snr_loss_db``, ``arith_loss_db``, ``phase_rms_rad``
+``narrow_16qam``      1       ``snr_loss_db`` at ``NTAPS = 17``
+``narrow_64qam``      1       ``snr_loss_db`` at ``NTAPS = 17``
+``offset_up``         1       ``snr_change_db`` at +100 MHz with phase noise
+``offset_down``       2       ``snr_change_db`` at -100 MHz with phase noise
+``acquisition_16qam`` 1-10    ``acquired_update``, ``converged_snr``, ``snr_at_300``,
+                              ``min_pol_snr``, ``mapping_changes``, ``xcorr_ratio_300``,
+                              ``xcorr_ratio_end``
+``acquisition_64qam`` 11-20   As ``acquisition_16qam``
+===================== ======= =========================================================
