@@ -232,34 +232,34 @@ finer steps add about 0.1 dB to the converged SNR on seed 11.
 All 20 channels were run on the RTL with the schedule above, and every one
 passes. Seeds 1 to 10 are 16QAM and 11 to 20 are 64QAM. No block changed its
 delay or mapping from update 300 on. The converged SNR is within 0.1 dB of the
-input SNR for 16QAM and 0.2 dB below it for 64QAM. Every update from update 77
-on is within 0.5 dB of it, so the converged SNR is a settled figure and not
-one that is still rising at the end of the run.
+input SNR for 16QAM and 0.2 dB to 0.23 dB below it for 64QAM. Every update from
+update 77 on is within 0.5 dB of it, so the converged SNR is a settled figure
+and not one that is still rising at the end of the run.
 
-==== ====== ======== ============== =========== ================= ============ ============
-Seed Switch Acquired Converged (dB) At 300 (dB) Worse pol. (dB)   XCORR at 300 XCORR at end
-==== ====== ======== ============== =========== ================= ============ ============
-1    18     22       18.34          18.34       17.73             0.0080       0.0305
-2    19     23       18.34          18.21       17.77             0.0161       0.0180
-3    17     36       18.35          18.35       17.83             0.0283       0.0018
-4    17     21       18.34          18.28       17.81             0.0174       0.0168
-5    17     22       18.34          18.17       17.86             0.0308       0.0321
-6    18     22       18.34          18.35       17.85             0.0323       0.0222
-7    19     24       18.35          18.39       17.85             0.0174       0.0064
-8    18     22       18.36          18.27       17.68             0.0414       0.0114
-9    17     21       18.34          18.33       17.77             0.0358       0.0572
-10   20     25       18.36          18.24       17.77             0.0460       0.0473
-11   19     44       24.30          24.23       23.76             0.0322       0.0227
-12   20     44       24.29          24.21       23.76             0.0275       0.0281
-13   17     37       24.29          24.33       23.80             0.0054       0.0272
-14   19     35       24.29          24.16       23.79             0.0089       0.0262
-15   17     35       24.29          24.31       23.80             0.0120       0.0124
-16   17     37       24.28          24.21       23.77             0.0199       0.0169
-17   18     41       24.30          24.26       23.78             0.0194       0.0215
-18   21     77       24.27          24.23       23.72             0.0121       0.0136
-19   19     65       24.29          24.20       23.80             0.0320       0.0115
-20   16     37       24.29          24.28       23.66             0.0163       0.0260
-==== ====== ======== ============== =========== ================= ============ ============
+==== ====== ======== ============== =========== ======================== ============ ============
+Seed Switch Acquired Converged (dB) At 300 (dB) Weaker polarization (dB) XCORR at 300 XCORR at end
+==== ====== ======== ============== =========== ======================== ============ ============
+1    18     22       18.34          18.34       17.73                    0.0080       0.0305
+2    19     23       18.34          18.21       17.77                    0.0161       0.0180
+3    17     36       18.35          18.35       17.83                    0.0283       0.0018
+4    17     21       18.34          18.28       17.81                    0.0174       0.0168
+5    17     22       18.34          18.17       17.86                    0.0308       0.0321
+6    18     22       18.34          18.35       17.85                    0.0323       0.0222
+7    19     24       18.35          18.39       17.85                    0.0174       0.0064
+8    18     22       18.36          18.27       17.68                    0.0414       0.0114
+9    17     21       18.34          18.33       17.77                    0.0358       0.0572
+10   20     25       18.36          18.24       17.77                    0.0460       0.0473
+11   19     44       24.30          24.23       23.76                    0.0322       0.0227
+12   20     44       24.29          24.21       23.76                    0.0275       0.0281
+13   17     37       24.29          24.33       23.80                    0.0054       0.0272
+14   19     35       24.29          24.16       23.79                    0.0089       0.0262
+15   17     35       24.29          24.31       23.80                    0.0120       0.0124
+16   17     37       24.28          24.21       23.77                    0.0199       0.0169
+17   18     41       24.30          24.26       23.78                    0.0194       0.0215
+18   21     77       24.27          24.23       23.72                    0.0121       0.0136
+19   19     65       24.29          24.20       23.80                    0.0320       0.0115
+20   16     37       24.29          24.28       23.66                    0.0163       0.0260
+==== ====== ======== ============== =========== ======================== ============ ============
 
 Tests
 -----
