@@ -1,7 +1,6 @@
 # Inverse transform proof at eight points
 PROOF := eq_fft8
 SBY_FILE := fft8.sby
-TASKS := columns last
-# The last column is not decided within this limit, see doc/eq/formal.rst
+TASKS := columns last product_sum product_single product_whole
 PROOF_TIMEOUT ?= 600
 include ../../../cpr/formal/proof.mk

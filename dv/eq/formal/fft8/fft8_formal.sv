@@ -63,8 +63,38 @@ module fft8_formal
     return FFT_W'(rounded);
   endfunction
 
-  // One column of the decimation in time: half span h = 2**s, twiddle
-  // conj(TW(j * N / (2h)))
+  // One butterfly of the inverse: a 2**16 +- b t, rounded by shift
+  function automatic lth_eq_cplx_t [1:0] butterfly(lth_eq_cplx_t a, wide_t bt, int shift);
+    lth_eq_cplx_t [1:0] result;
+    wide_t a_wide;
+
+    a_wide.re = value_t'(a.re) <<< 16;
+    a_wide.im = value_t'(a.im) <<< 16;
+    result[0].re = round_sat(a_wide.re + bt.re, shift);
+    result[0].im = round_sat(a_wide.im + bt.im, shift);
+    result[1].re = round_sat(a_wide.re - bt.re, shift);
+    result[1].im = round_sat(a_wide.im - bt.im, shift);
+    return result;
+  endfunction
+
+  function automatic wide_t product(lth_eq_cplx_t b, wide_t t);
+    wide_t result;
+
+    result.re = value_t'(b.re) * t.re - value_t'(b.im) * t.im;
+    result.im = value_t'(b.re) * t.im + value_t'(b.im) * t.re;
+    return result;
+  endfunction
+
+  // Twiddle conj(TW(j N / 2h)) of butterfly j at half span h
+  function automatic wide_t twiddle(int j, int h);
+    wide_t t;
+
+    t = TW[(j*N/(2*h))%N];
+    t.im = -t.im;
+    return t;
+  endfunction
+
+  // One column of the decimation in time at half span h = 2**s
   function automatic lth_eq_cplx_t [POINTS-1:0] column(int s, lth_eq_cplx_t [POINTS-1:0] v);
     lth_eq_cplx_t [POINTS-1:0] result;
     int h;
@@ -74,23 +104,7 @@ module fft8_formal
     c = (s < SCALED_COLUMNS) ? 1 : 0;
     for (int g = 0; g < POINTS; g += 2 * h) begin
       for (int j = 0; j < h; j++) begin
-        wide_t t;
-        wide_t a;
-        wide_t b;
-        wide_t bt;
-
-        t = TW[(j*N/(2*h))%N];
-        t.im = -t.im;
-        a.re = value_t'(v[g+j].re) <<< 16;
-        a.im = value_t'(v[g+j].im) <<< 16;
-        b.re = value_t'(v[g+j+h].re);
-        b.im = value_t'(v[g+j+h].im);
-        bt.re = b.re * t.re - b.im * t.im;
-        bt.im = b.re * t.im + b.im * t.re;
-        result[g+j].re = round_sat(a.re + bt.re, 16 + c);
-        result[g+j].im = round_sat(a.im + bt.im, 16 + c);
-        result[g+j+h].re = round_sat(a.re - bt.re, 16 + c);
-        result[g+j+h].im = round_sat(a.im - bt.im, 16 + c);
+        {result[g+j+h], result[g+j]} = butterfly(v[g+j], product(v[g+j+h], twiddle(j, h)), 16 + c);
       end
     end
     return result;
@@ -144,13 +158,44 @@ module fft8_formal
     end
   end
 
+  // Twiddle products of the last column. The last task cuts the design's
+  // products and drives each with the reference product of its own bottom
+  // input, and the product tasks prove the design's products equal to these.
+  // The products are exact in 42 bits and stay below 2**38, which the product
+  // tasks prove as well, so the solver need not find the range itself.
+  localparam int LAST = COLUMNS - 1;
+  localparam int LAST_HALF = 1 << LAST;
+  localparam value_t PRODUCT_MAX = value_t'(1) <<< 38;
+
+  wide_t [LAST_HALF-1:0] last_product;
+
+  for (genvar j = 0; j < LAST_HALF; j++) begin : g_product
+    wide_t exact;
+    logic signed [41:0] cut_re;
+    logic signed [41:0] cut_im;
+
+    assign exact = product(dut.column_data[LAST][j+LAST_HALF], twiddle(j, LAST_HALF));
+    assign last_product[j].re = value_t'(exact.re[41:0]);
+    assign last_product[j].im = value_t'(exact.im[41:0]);
+    assign cut_re = dut.g_column[LAST].u_column.g_butterfly[j].u_butterfly.g_inverse.product.re;
+    assign cut_im = dut.g_column[LAST].u_column.g_butterfly[j].u_butterfly.g_inverse.product.im;
+
+    always_comb begin
+      if (LAST_COLUMN) begin
+        assume (cut_re == exact.re[41:0]);
+        assume (cut_im == exact.im[41:0]);
+        assume (last_product[j].re < PRODUCT_MAX && last_product[j].re > -PRODUCT_MAX);
+        assume (last_product[j].im < PRODUCT_MAX && last_product[j].im > -PRODUCT_MAX);
+      end
+    end
+  end
+
   // Each column against the reference column of its own input. The columns
-  // compose to the whole transform. The last column, the one with general
-  // twiddles, is checked in a task of its own.
+  // compose to the whole transform.
   lth_eq_cplx_t [COLUMNS-1:0][POINTS-1:0] expected;
   lth_eq_cplx_t [POINTS-1:0] expected_slow;
 
-  for (genvar index = 0; index < COLUMNS; index++) begin : g_check
+  for (genvar index = 0; index < LAST; index++) begin : g_check
     always_ff @(posedge clk) begin
       if (dut.column_valid[index]) begin
         expected[index] <= column(index, dut.column_data[index]);
@@ -159,7 +204,13 @@ module fft8_formal
   end
 
   always_ff @(posedge clk) begin
-    expected_slow <= expected[COLUMNS-1];
+    if (dut.column_valid[LAST]) begin
+      for (int j = 0; j < LAST_HALF; j++) begin
+        {expected[LAST][j+LAST_HALF], expected[LAST][j]} <=
+            butterfly(dut.column_data[LAST][j], last_product[j], 16 + ((LAST < SCALED_COLUMNS) ? 1 : 0));
+      end
+    end
+    expected_slow <= expected[LAST];
   end
 
   // Properties
@@ -179,26 +230,15 @@ module fft8_formal
   end
 
   // Lemmas for the induction: the column valids follow the beats, and the
-  // middle registers of the last column hold the exact product b * t, cut at
-  // bit 15 with a sticky bit below
-  localparam int LAST = COLUMNS - 1;
-  localparam int LAST_HALF = 1 << LAST;
-
+  // middle registers of the last column hold the product cut at bit 15 with
+  // a sticky bit below
   wide_t [LAST_HALF-1:0] product_q;
   lth_eq_cplx_t [LAST_HALF-1:0] top_q;
 
   always_ff @(posedge clk) begin
     if (dut.column_valid[LAST]) begin
+      product_q <= last_product;
       for (int j = 0; j < LAST_HALF; j++) begin
-        wide_t t;
-        wide_t b;
-
-        t = TW[(j*N/(2*LAST_HALF))%N];
-        t.im = -t.im;
-        b.re = value_t'(dut.column_data[LAST][j+LAST_HALF].re);
-        b.im = value_t'(dut.column_data[LAST][j+LAST_HALF].im);
-        product_q[j].re <= b.re * t.re - b.im * t.im;
-        product_q[j].im <= b.re * t.im + b.im * t.re;
         top_q[j] <= dut.column_data[LAST][j];
       end
     end
