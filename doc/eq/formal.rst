@@ -17,43 +17,56 @@ in a bound checker, so it is checked in every simulation at the shipped sizes.
 Proofs
 ------
 
-=================== ========================================= ============== ======================= ========= ======
-Proof               Property                                  Size           Method                  Engine    Time
-=================== ========================================= ============== ======================= ========= ======
-``loop_queue``      The step that ``lth_eq_tracker_loop``     ``LANES = 4``  unbounded, k-induction  smtbmc    24 s
-                    pushes for beat k is the one that beat k                 depth 4                 yices
-                    + ``D_J`` - 1 adds into ``J``, so it forms
-                    ``J`` of beat k + ``D_J``. The first
-                    ``D_J`` - 1 beats add zero steps, ``J``
-                    changes only when a beat pops, and every
-                    step is in the queue before the beat that
-                    needs it
-``bank_swap``       ``lth_eq_adapt`` with ``lth_eq_filter``:  ``LANES = 4``  unbounded, k-induction  smtbmc    101 s
-                    every beat reads the taps of the last                    depth 4                 bitwuzla
-                    transform whose swap beat it has reached,
-                    a transform takes effect exactly at beat
-                    b + ``U``, and the engine writes a bin
-                    only while its transform is open and not
-                    yet armed
-``commit``          ``lth_eq_regs``, ``lth_eq_pol_tracker``   ``LANES = 4``  unbounded, k-induction  smtbmc    41 s
-                    and ``lth_eq_adapt``: at every stage that                depth 2                 yices
-                    keeps its own copy of the configuration,
-                    a beat reads the old configuration if a
-                    marked beat was accepted after it, and
-                    the active one otherwise
-``fft8_columns``    Columns 0 and 1 of the inverse transform  ``M = 8``      unbounded, k-induction  smtbmc z3 34 s
-                    of ``LANES = 4`` equal the                (``LANES =     depth 2
-                    specification's columns on their own      4``)
-                    inputs, and valid and mark come out 4
-                    cycles after they went in
-``fft8_last``       Column 2, the one with general twiddles,  ``M = 8``      k-induction depth 2,    smtbmc z3 600 s,
-                    equals the specification's column                        not decided, fails                fails
-=================== ========================================= ============== ======================= ========= ======
+======================= ========================================= ============== ======================= ========= ======
+Proof                   Property                                  Size           Method                  Engine    Time
+======================= ========================================= ============== ======================= ========= ======
+``loop_queue``          The step that ``lth_eq_tracker_loop``     ``LANES = 4``  unbounded, k-induction  smtbmc    24 s
+                        pushes for beat k is the one that beat k                 depth 4                 yices
+                        + ``D_J`` - 1 adds into ``J``, so it forms
+                        ``J`` of beat k + ``D_J``. The first
+                        ``D_J`` - 1 beats add zero steps, ``J``
+                        changes only when a beat pops, and every
+                        step is in the queue before the beat that
+                        needs it
+``bank_swap``           ``lth_eq_adapt`` with ``lth_eq_filter``:  ``LANES = 4``  unbounded, k-induction  smtbmc    101 s
+                        every beat reads the taps of the last                    depth 4                 bitwuzla
+                        transform whose swap beat it has reached,
+                        a transform takes effect exactly at beat
+                        b + ``U``, and the engine writes a bin
+                        only while its transform is open and not
+                        yet armed
+``commit``              ``lth_eq_regs``, ``lth_eq_pol_tracker``   ``LANES = 4``  unbounded, k-induction  smtbmc    41 s
+                        and ``lth_eq_adapt``: at every stage that                depth 2                 yices
+                        keeps its own copy of the configuration,
+                        a beat reads the old configuration if a
+                        marked beat was accepted after it, and
+                        the active one otherwise
+``fft8_columns``        Columns 0 and 1 of the inverse transform  ``M = 8``      unbounded, k-induction  smtbmc z3 32 s
+                        of ``LANES = 4`` equal the                (``LANES =     depth 2
+                        specification's columns on their own      4``)
+                        inputs, and valid and mark come out 4
+                        cycles after they went in
+``fft8_last``           Column 2, the one with general twiddles,  ``M = 8``      unbounded, k-induction  smtbmc z3 70 s
+                        equals the specification's column built                  depth 2
+                        on the same twiddle products, for any
+                        products below ``2**38``
+``fft8_product_sum``    Every twiddle product of column 2 adds    ``M = 8``      bounded, depth 1 (no    smtbmc z3 18 s
+                        up over the real and imaginary parts of                  state)
+                        its input
+``fft8_product_single`` Every twiddle product of column 2 with    ``M = 8``      bounded, depth 1 (no    smtbmc z3 46 s
+                        one part of its input cleared equals the                 state)
+                        reference product and is below ``2**37``
+``fft8_product_whole``  From the two facts above, every twiddle   ``M = 8``      bounded, depth 1 (no    smtbmc z3 27 s
+                        product of column 2 equals the reference                 state)
+                        product and is below ``2**38``
+======================= ========================================= ============== ======================= ========= ======
 
 Times are wall times of one run of the four equalizer targets side by side
 (``make -k -j4 formal-eq-loop_queue formal-eq-bank_swap formal-eq-commit
-formal-eq-fft8``) on 8 cores shared with other work. Every task of a proof
-runs at the same time as the others.
+formal-eq-fft8``) on 8 cores shared with other work. The ``fft8`` times come
+from one run of ``make formal-eq-fft8`` alone, with its five tasks side by
+side, on the same shared machine. Every task of a proof runs at the same
+time as the others.
 
 Loop queue
 ----------
@@ -145,17 +158,63 @@ reference applied to the column's input. The columns compose to the whole
 transform.
 
 Columns 0 and 1 have only the twiddles 1 and ``-j`` and prove in seconds.
-Column 2 has the general twiddles ``conj(TW(2))`` and ``conj(TW(6))``, and
-there the design multiplies offset-binary operands and keeps the product
-from bit 15 up with a sticky bit below, while the reference multiplies the
-signed value at full width. The ``last`` task adds lemmas that tie the
-column's middle registers to the exact product, so that the rounding and the
-products can be shown apart. Bitwuzla, Yices and Boolector did not decide a
-single 20-bit product of this kind within minutes. Z3 decides a lone product
-at once, but not the sum of two that each output component needs, and the
-task runs into its limit of 600 seconds (``PROOF_TIMEOUT`` in its Makefile)
-and fails. The column-2 arithmetic is therefore checked only in simulation,
-by the fft checker, in every test.
+Column 2 takes two cycles in all four of its butterflies, whose twiddles are
+``conj(TW(0))``, ``conj(TW(2))``, ``conj(TW(4))`` and ``conj(TW(6))``. There
+the design multiplies offset-binary operands and keeps the product from bit
+15 up with a sticky bit below, while the reference multiplies the signed value
+at full width. No solver we tried decides this column in one piece. Z3,
+Bitwuzla and ABC PDR each ran the whole column into the limit of 600 seconds
+(``PROOF_TIMEOUT`` in the Makefile).
+
+We therefore cut column 2 at the product wire of each butterfly (``product``
+in ``g_inverse``, 42 bits per component) and prove the two sides apart:
+
+1. The ``last`` task replaces the four products by free values with
+   ``cutpoint`` and assumes only that each is below ``2**38`` in magnitude.
+   It proves the column output equal to the reference column built on the
+   same products, so it holds for any products in that range and in
+   particular for the reference products ``b conj(t)``. The solver is left
+   with the cut at bit 15, the sticky bit, rounding and saturation. Its
+   lemmas tie the middle registers to the top input and to the product.
+2. The three ``product`` tasks prove that the design's products are the
+   reference products and below ``2**38``, for every input of column 2,
+   which is instantiated on its own with the same parameters. They hold no
+   state, so a bounded run of depth 1 covers every input.
+
+Z3 decides a product of one 20-bit part with a constant twiddle in seconds,
+but not the sum of two that each component needs, which ran past 600 seconds
+for ``conj(TW(6))``. The product harness therefore holds four copies of the
+column. Copy 0 takes the free input, and copies 1, 2 and 3 take it with the
+imaginary part, the real part or both parts of every bottom input cleared.
+With P\ :sub:`k` the design's product of copy k, the tasks are:
+
+=================== ==========================================================
+Task                Property, for every butterfly and both components
+=================== ==========================================================
+``product_sum``     P\ :sub:`0` + P\ :sub:`3` = P\ :sub:`1` + P\ :sub:`2`
+                    modulo ``2**42``
+``product_single``  P\ :sub:`1`, P\ :sub:`2` and P\ :sub:`3` equal the
+                    reference products of their own inputs and are below
+                    ``2**37``
+``product_whole``   With all products cut to free values and the two rows
+                    above assumed, P\ :sub:`0` equals the reference product
+                    and is below ``2**38``
+=================== ==========================================================
+
+For butterfly 1, for example, the twiddle is ``conj(TW(2))`` = (46341 +
+46341 j) / 2\ :sup:`16`, and the real component of P\ :sub:`0` is 46341
+(b.re - b.im). Copy 1 gives 46341 b.re, copy 2 gives -46341 b.im and copy 3
+gives 0. The reference products are taken modulo ``2**42``, which is exact
+because a product of a 20-bit value and a twiddle is below ``2**37`` in
+magnitude.
+
+Because the cut is combinational and the product facts hold in every cycle,
+the two sides compose. The column computes from the design's products, the
+``product`` tasks show those equal to the reference products and inside the
+bound, and the ``last`` task shows that the column then equals the reference
+column. An earlier form of ``last`` also tied each cut product to the
+reference product of its bottom input, and it proved in 78 s against 44 s for
+this one, measured alone.
 
 Checkers
 --------
@@ -204,6 +263,11 @@ reach a period end or a marked beat. Bounded runs gave traces on the
 properties themselves for the short preload (at cycle 16, without the
 lemmas), the late ring table (cycle 20) and the butterfly (cycle 2).
 
+Two faults were planted in column 2 after the split. An offset constant one
+too large in the product made ``product_single`` fail at once. A difference
+that leaves out the sticky bit made ``last`` fail in the induction step, and a
+bounded run of depth 7 gave a trace on the column output at step 5.
+
 Limits
 ------
 
@@ -214,3 +278,10 @@ commit proof takes the active configuration of the registers as the reference,
 so it shows that the stages follow the registers and not that the registers
 follow the commit rule. The ``regs`` unit tests cover that rule. The cover
 statements in the harnesses are not run by ``make formal``.
+
+The split of column 2 holds only while the butterfly reaches its product
+through the ``product`` wire, which the ``last`` task cuts by name. The
+``product_whole`` step is proved with the products as free values, so it
+shows that the product facts imply the result and not that the design meets
+them, which the other two product tasks do. In simulation the fft checker
+asserts the column results, and the products are not asserted on their own.

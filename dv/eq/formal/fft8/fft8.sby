@@ -9,8 +9,10 @@ product_single product
 product_whole product
 
 [options]
-mode prove
+transform: mode prove
 transform: depth 2
+# The product tasks hold no state, so one step covers every input
+product: mode bmc
 product: depth 1
 
 [engines]

@@ -159,10 +159,9 @@ module fft8_formal
   end
 
   // Twiddle products of the last column. The last task cuts the design's
-  // products and drives each with the reference product of its own bottom
-  // input, and the product tasks prove the design's products equal to these.
-  // The products are exact in 42 bits and stay below 2**38, which the product
-  // tasks prove as well, so the solver need not find the range itself.
+  // products to free values below 2**38 and builds the reference column on
+  // those same values. The product tasks prove that the design's products are
+  // the reference products b t and stay below that bound.
   localparam int LAST = COLUMNS - 1;
   localparam int LAST_HALF = 1 << LAST;
   localparam value_t PRODUCT_MAX = value_t'(1) <<< 38;
@@ -170,20 +169,16 @@ module fft8_formal
   wide_t [LAST_HALF-1:0] last_product;
 
   for (genvar j = 0; j < LAST_HALF; j++) begin : g_product
-    wide_t exact;
     logic signed [41:0] cut_re;
     logic signed [41:0] cut_im;
 
-    assign exact = product(dut.column_data[LAST][j+LAST_HALF], twiddle(j, LAST_HALF));
-    assign last_product[j].re = value_t'(exact.re[41:0]);
-    assign last_product[j].im = value_t'(exact.im[41:0]);
     assign cut_re = dut.g_column[LAST].u_column.g_butterfly[j].u_butterfly.g_inverse.product.re;
     assign cut_im = dut.g_column[LAST].u_column.g_butterfly[j].u_butterfly.g_inverse.product.im;
+    assign last_product[j].re = value_t'(cut_re);
+    assign last_product[j].im = value_t'(cut_im);
 
     always_comb begin
       if (LAST_COLUMN) begin
-        assume (cut_re == exact.re[41:0]);
-        assume (cut_im == exact.im[41:0]);
         assume (last_product[j].re < PRODUCT_MAX && last_product[j].re > -PRODUCT_MAX);
         assume (last_product[j].im < PRODUCT_MAX && last_product[j].im > -PRODUCT_MAX);
       end

@@ -106,7 +106,7 @@ module fft8_product_formal
   end
 
   // A product of one free part stays below 2**37 and a whole one below 2**38,
-  // which leaves a spare bit under the 39 bits the butterfly keeps
+  // so it fits the 39 bits that the butterfly keeps
   localparam product_t SINGLE_MAX = product_t'(1) <<< 37;
   localparam product_t WHOLE_MAX = product_t'(1) <<< 38;
 
