@@ -23,9 +23,10 @@ Proof                   Property                                  Size          
 ``loop_queue``          The step that ``lth_eq_tracker_loop``     ``LANES = 4``  unbounded, k-induction  smtbmc    24 s
                         pushes for beat k is the one that beat k                 depth 4                 yices
                         + ``D_J`` - 1 adds into ``J``, so it
-                        forms ``J`` of beat k + ``D_J``. The first
-                        ``D_J`` - 1 beats add zero steps, ``J``
-                        changes only when a beat pops, and every
+                        forms ``J`` of beat k + ``D_J``. The
+                        first ``D_J`` - 1 beats add zero steps.
+                        ``J`` changes only when a beat pops, and
+                        every
                         step is in the queue before the beat that
                         needs it
 ``bank_swap``           ``lth_eq_adapt`` with ``lth_eq_filter``:  ``LANES = 4``  unbounded, k-induction  smtbmc    101 s
