@@ -19,6 +19,10 @@ WAIVERS ?= $(REPO_DIR)/rtl/eq/lint/waivers.vlt
 CHECKERS ?= $(addprefix $(REPO_DIR)/,$(shell cat $(CHECKERS_F) 2>/dev/null | grep -v '^\s*$$'))
 TEST ?= identity
 SEED ?= 1
+# Coverage builds: extra Verilator options, and the folder for the data of
+# each test run
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
 export TMPDIR ?= /tmp
 
 # Variants: LANES
@@ -33,7 +37,7 @@ endif
 VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-DECLFILENAME \
 	--top-module lth_eq_tb_top --timescale 1ns/1ps -j $(JOBS) -MAKEFLAGS "OPT_FAST=$(OPT) OPT_SLOW=-O0" \
-	-CFLAGS "-std=c++17 $(COPT) -I$(MODEL_DIR)" -I$(TB_DIR) -GLANES=$(PARAMS)
+	-CFLAGS "-std=c++17 $(COPT) -I$(MODEL_DIR)" -I$(TB_DIR) -GLANES=$(PARAMS) $(COVERAGE_FLAGS)
 
 SIM := $(BUILD_DIR)/Vlth_eq_tb_top
 RTL_SOURCES := $(addprefix $(REPO_DIR)/,$(shell cat $(DUT_F) 2>/dev/null | grep -v '^\s*$$'))
@@ -81,7 +85,8 @@ test:
 		case " $$failed_builds " in *" $$v "*) echo "TEST $$t seed $$s: FAIL (build $$v)" > $$log; \
 			echo "$$v $$t $$s FAIL build"; continue;; esac; \
 		if timeout $(TIMEOUT) $(BUILD_ROOT)/$$v/Vlth_eq_tb_top +verilator+rand+reset+2 +verilator+seed+$$s \
-			+TEST=$$t +SEED=$$s > $$log 2>&1 && grep -q "^TEST $$t seed $$s: PASS" $$log; then \
+			+TEST=$$t +SEED=$$s $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/eq_top_$${v}_$${t}_$${s}.dat) \
+			> $$log 2>&1 && grep -q "^TEST $$t seed $$s: PASS" $$log; then \
 			echo "$$v $$t $$s PASS"; \
 		else \
 			echo "$$v $$t $$s FAIL"; grep -m1 "^FAIL\|Error\|error" $$log | sed 's/^/  /'; \

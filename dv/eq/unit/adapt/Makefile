@@ -3,6 +3,9 @@ SHELL := /bin/bash
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../../..)
 BUILD_DIR ?= $(ROOT)/build/unit_eq_adapt
 JOBS ?= 2
+# Coverage builds: extra Verilator options and the folder for run data
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
 
 # LANES CYCLES
 SETS ?= 4:8000 8:8000 16:8000
@@ -17,7 +20,8 @@ ACC_SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv eq/lth_eq_adapt_pkg.sv 
 	$(CURDIR)/tb_adapt_acc.sv
 
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
-	--x-initial unique --x-assign unique --top-module tb_adapt -j $(JOBS) $(ROOT)/rtl/eq/lint/waivers.vlt
+	--x-initial unique --x-assign unique --top-module tb_adapt -j $(JOBS) $(ROOT)/rtl/eq/lint/waivers.vlt \
+	$(COVERAGE_FLAGS)
 
 .PHONY: test lint clean
 
@@ -36,7 +40,8 @@ test:
 	  for seed in $(SEEDS); do \
 	    name=adapt_L$${lanes}_seed$$seed; \
 	    log=$$dir/$$name.log; \
-	    $$dir/sim +seed=$$seed +name=$$name +verilator+rand+reset+2 +verilator+seed+$$seed >$$log 2>&1; \
+	    $$dir/sim +seed=$$seed +name=$$name +verilator+rand+reset+2 +verilator+seed+$$seed \
+	      $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/eq_adapt_$$name.dat) >$$log 2>&1; \
 	    status=$$?; \
 	    grep -E "^$$name:" $$log; \
 	    if [ $$status -eq 0 ] && grep -qx "PASS: $$name" $$log; then \
@@ -50,7 +55,7 @@ test:
 	name=adapt_acc_L4; dir=$(BUILD_DIR)/acc; \
 	if nice -n 10 verilator $(subst tb_adapt,tb_adapt_acc,$(VERILATOR_FLAGS)) --Mdir $$dir -o sim -GLANES=4 \
 	    $(ACC_SOURCES) >$$dir.build.log 2>&1 \
-	    && $$dir/sim +name=$$name +verilator+rand+reset+2 >$$dir/$$name.log 2>&1 \
+	    && $$dir/sim +name=$$name +verilator+rand+reset+2 $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/eq_adapt_$$name.dat) >$$dir/$$name.log 2>&1 \
 	    && grep -qx "PASS: $$name" $$dir/$$name.log; then \
 	  grep -E "^$$name:" $$dir/$$name.log; echo "PASS: $$name"; passed=$$((passed + 1)); \
 	else \

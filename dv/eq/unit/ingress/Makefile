@@ -3,6 +3,9 @@ SHELL := /bin/bash
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../../..)
 BUILD_DIR ?= $(ROOT)/build/unit_eq_ingress
 JOBS ?= 2
+# Coverage builds: extra Verilator options and the folder for run data
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
 
 # LANES CYCLES
 SETS ?= 4:3000 8:3000 16:3000
@@ -13,7 +16,8 @@ SOURCES := $(addprefix $(ROOT)/rtl/,eq/lth_eq_pkg.sv common/lth_delay_mem.sv eq/
 	$(CURDIR)/tb_ingress.sv
 
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
-	--x-initial unique --x-assign unique --top-module tb_ingress -j $(JOBS) $(ROOT)/rtl/eq/lint/waivers.vlt
+	--x-initial unique --x-assign unique --top-module tb_ingress -j $(JOBS) $(ROOT)/rtl/eq/lint/waivers.vlt \
+	$(COVERAGE_FLAGS)
 
 .PHONY: test lint clean
 
@@ -32,7 +36,8 @@ test:
 	  for seed in $(SEEDS); do \
 	    name=ingress_L$${lanes}_seed$$seed; \
 	    log=$$dir/$$name.log; \
-	    $$dir/sim +seed=$$seed +name=$$name +verilator+rand+reset+2 +verilator+seed+$$seed >$$log 2>&1; \
+	    $$dir/sim +seed=$$seed +name=$$name +verilator+rand+reset+2 +verilator+seed+$$seed \
+	      $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/eq_ingress_$$name.dat) >$$log 2>&1; \
 	    status=$$?; \
 	    grep -E "^$$name:" $$log; \
 	    if [ $$status -eq 0 ] && grep -qx "PASS: $$name" $$log; then \

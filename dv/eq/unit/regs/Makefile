@@ -3,6 +3,9 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../../..)
 BUILD_DIR ?= $(ROOT)/build/unit_eq_regs
 SEED ?= 1
 JOBS ?= 2
+# Coverage builds: extra Verilator options and the folder for run data
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
 
 RTL := $(ROOT)/rtl/eq/lth_eq_pkg.sv \
        $(ROOT)/rtl/eq/lth_eq_regs_stats.sv \
@@ -13,7 +16,7 @@ DPI := $(ROOT)/dv/eq/unit/regs/regs_header.c
 HEADER := $(ROOT)/sw/lth_eq_regs.h
 WAIVERS := $(ROOT)/rtl/eq/lint/waivers.vlt $(ROOT)/dv/eq/unit/regs/waivers.vlt
 
-VARIANTS := lanes4 lanes16 lanes128
+VARIANTS ?= lanes4 lanes16 lanes128
 PARAMS_lanes4 := -GLANES=4
 PARAMS_lanes16 := -GLANES=16
 PARAMS_lanes128 := -GLANES=128
@@ -21,7 +24,7 @@ PARAMS_lanes128 := -GLANES=128
 VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wall \
 	--x-initial unique --x-assign unique \
 	-Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
-	-CFLAGS -I$(ROOT)/sw --top-module lth_eq_regs_tb
+	-CFLAGS -I$(ROOT)/sw --top-module lth_eq_regs_tb $(COVERAGE_FLAGS)
 
 .PHONY: test build lint clean
 
@@ -58,7 +61,7 @@ test:
 	  if ! $(MAKE) --no-print-directory -s $(BUILD_DIR)/$$v/Vlth_eq_regs_tb; then \
 	    echo "$$v: FAIL build"; failed=$$((failed + 1)); continue; \
 	  fi; \
-	  $(BUILD_DIR)/$$v/Vlth_eq_regs_tb +verilator+rand+reset+2 +SEED=$(SEED) \
+	  $(BUILD_DIR)/$$v/Vlth_eq_regs_tb +verilator+rand+reset+2 +SEED=$(SEED) $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/eq_regs_$$v.dat) \
 	    > $(BUILD_DIR)/$$v/run.log 2>&1; \
 	  grep -E '^(PASS|FAIL|  FAIL)|Assertion failed' $(BUILD_DIR)/$$v/run.log | sed "s/^/$$v: /"; \
 	  summary=$$(grep -E '^RESULT' $(BUILD_DIR)/$$v/run.log); \

@@ -7,6 +7,9 @@ SEED ?= 1
 BEATS ?= 3000
 LONG_BEATS ?= 200000
 LONG_MU_J ?= 14
+# Coverage builds: extra Verilator options and the folder for run data
+COVERAGE_FLAGS ?=
+COVERAGE_DIR ?=
 
 RTL := $(ROOT)/rtl/eq/lth_eq_pkg.sv \
 	$(ROOT)/rtl/eq/lth_eq_tracker_pkg.sv \
@@ -23,12 +26,12 @@ TB := $(CURDIR)/lth_eq_pol_tracker_tb.sv
 MODEL := $(CURDIR)/tracker_model.cpp
 WAIVERS := $(ROOT)/rtl/eq/lint/waivers.vlt
 
-CONFIGS := l4 l8 l16
+CONFIGS ?= l4 l8 l16
 LINT_LANES := 4 8 16 128
 
 VERILATOR_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL \
 	--x-initial unique --x-assign unique \
-	--top-module lth_eq_pol_tracker_tb -j $(JOBS) -CFLAGS -O1
+	--top-module lth_eq_pol_tracker_tb -j $(JOBS) -CFLAGS -O1 $(COVERAGE_FLAGS)
 
 SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +beats=$(BEATS)
 
@@ -50,7 +53,7 @@ test:
 	  if ! $(MAKE) --no-print-directory $(BUILD_DIR)/$$config/Vlth_eq_pol_tracker_tb; then \
 	    echo "FAIL: $${config}_build"; failed=$$((failed + 1)); continue; \
 	  fi; \
-	  $(BUILD_DIR)/$$config/Vlth_eq_pol_tracker_tb $(SIM_ARGS) > $$log 2>&1; status=$$?; \
+	  $(BUILD_DIR)/$$config/Vlth_eq_pol_tracker_tb $(SIM_ARGS) $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/eq_tracker_$$config.dat) > $$log 2>&1; status=$$?; \
 	  grep -E "^(PASS|FAIL|INFO|ERROR)" $$log | sed "s/^\([A-Z]*\): /\1: $$config /"; \
 	  p=$$(grep -c "^PASS: " $$log); f=$$(grep -c "^FAIL: " $$log); \
 	  passed=$$((passed + p)); failed=$$((failed + f)); \
