@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-bin coverage of one block's tests, with its targets."""
+"""Line, branch and cover-bin coverage of each block's tests, with its targets."""
 
 import argparse
 import concurrent.futures
@@ -15,6 +15,7 @@ import known_failures
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), ".."))
 TARGET = 90.0
+BLOCKS = ("cpr", "eq")
 
 
 def log_line(text):
@@ -23,7 +24,7 @@ def log_line(text):
 
 def read_suites(path):
     """The block's file: one setting a line, units and top-level suites."""
-    setup = {"unit": [], "top": []}
+    setup = {"unit": [], "top": [], "flags": [], "top_suite": ["top"]}
     with open(path) as handle:
         for line in handle:
             fields = shlex.split(line, comments=True)
@@ -49,18 +50,28 @@ def run_suite(name, command, build):
     return verdict.report, [f"{name}: {problem}" for problem in verdict.problems]
 
 
+def top_variants(words):
+    """Variants of a top line, and the make settings (NAME=value) among them."""
+    return ([word for word in words if "=" not in word],
+            [word for word in words if "=" in word])
+
+
 def suite_commands(setup, build, dat_dir):
     # The C++ of a coverage build is compiled without optimization, because at
     # -O1 its largest files take minutes each and the build outlasts the tests.
-    flags = f"--coverage-line --coverage-user {ROOT}/{setup['config'][0]} -CFLAGS -O0"
+    flags = " ".join([f"--coverage-line --coverage-user {ROOT}/{setup['config'][0]} -CFLAGS -O0"]
+                     + setup["flags"])
     common = ["JOBS=2", f"COVERAGE_FLAGS={flags}", f"COVERAGE_DIR={dat_dir}"]
+    suite = setup["top_suite"][0]
     commands = []
-    for directory, cases, *variants in setup["top"]:
+    for directory, cases, *words in setup["top"]:
+        variants, overrides = top_variants(words)
         for variant in variants:
-            commands.append((f"top:{variant}", [
+            commands.append((f"{suite}:{variant}", [
                 "make", "-C", os.path.join(ROOT, directory), "test", f"VARIANTS={variant}",
                 f"CASES={os.path.join(ROOT, cases)}", f"BUILD_ROOT={build}/tb",
-                f"LOG_DIR={build}/logs/top_{variant}", "COPT=-O0", "RUN_TIMEOUT=900"] + common))
+                f"LOG_DIR={build}/logs/{suite}_{variant}", "COPT=-O0", "RUN_TIMEOUT=900"]
+                + common + overrides))
     for name, directory, *overrides in setup["unit"]:
         commands.append((name, ["make", "-C", os.path.join(ROOT, directory), "test",
                                 f"BUILD_DIR={build}/unit_{name}"] + common + overrides))
@@ -208,13 +219,18 @@ def analyse(setup, merged):
         if 100.0 * total_branches[0] / total_branches[1] < TARGET:
             errors.append(f"branch coverage below {TARGET:.0f}%")
 
-    # Cover points
+    # Cover points, with the known misses of this block's groups
     log_line("")
-    known = known_failures.misses("coverage")
-    for group in setup["covergroups"]:
+    groups = setup["covergroups"]
+    known = {name: reason for name, reason in known_failures.misses("coverage").items()
+             if any(name.startswith(group + ".") for group in groups)}
+    for group in groups:
         if not any(name.startswith(group + ".") for name in bins):
             errors.append(f"cover group {group} missing from the data")
     log_line(f"cover points: {sum(1 for count in bins.values() if count > 0)} of {len(bins)} bins hit")
+    for group in groups:
+        names = [name for name in bins if name.startswith(group + ".")]
+        log_line(f"  {group:36} {sum(1 for name in names if bins[name] > 0):3} of {len(names):3}")
     for name in sorted(bins):
         if bins[name] > 0:
             if name in known:
@@ -230,42 +246,24 @@ def analyse(setup, merged):
     return errors
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("build", nargs="?", default="build/coverage")
-    parser.add_argument("jobs", nargs="?", type=int, default=2)
-    parser.add_argument("--block", default="cpr", help="block whose dv/BLOCK/coverage/suites.txt is run")
-    parser.add_argument("--report-only", action="store_true",
-                        help="merge and check the data of an earlier run")
-    args = parser.parse_args()
-    build = os.path.abspath(args.build)
+def run_block(block, setup, build, jobs, report_only):
+    """Runs one block's suites and checks its merged data; returns its failures."""
     dat_dir = os.path.join(build, "dat")
     merged = os.path.join(build, "coverage.dat")
-    start = time.time()
     failures = []
-
-    # A misspelt line of the known-failure list would hide a failure
-    try:
-        setup = read_suites(os.path.join(ROOT, "dv", args.block, "coverage", "suites.txt"))
-        known_failures.entries()
-    except (OSError, ValueError) as error:
-        log_line(f"FAIL: {error}")
-        log_line("coverage: FAIL before any run")
-        return 1
-
-    if not args.report_only:
+    if not report_only:
         shutil.rmtree(dat_dir, ignore_errors=True)
         os.makedirs(dat_dir)
         os.makedirs(os.path.join(build, "logs"), exist_ok=True)
-        for directory, cases, *variants in setup["top"]:
+        for directory, cases, *words in setup["top"]:
             with open(os.path.join(ROOT, cases)) as handle:
                 listed = {line.split()[0] for line in handle
                           if line.split() and not line.split()[0].startswith("#")}
-            for variant in sorted(listed - set(variants)):
+            for variant in sorted(listed - set(top_variants(words)[0])):
                 failures.append(f"top variant {variant} of the case list has no coverage build")
 
         # Each suite compiles with two jobs
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
             tasks = [pool.submit(run_suite, name, command, build)
                      for name, command in suite_commands(setup, build, dat_dir)]
             for task in tasks:
@@ -288,8 +286,48 @@ def main():
             failures += analyse(setup, merged)
         except (ValueError, OSError, KeyError) as error:
             failures.append(f"{type(error).__name__}: {error}")
+    return [f"{block}: {failure}" for failure in failures]
 
-    log_line("")
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("build", nargs="?", default="build/coverage")
+    parser.add_argument("jobs", nargs="?", type=int, default=2)
+    parser.add_argument("--block", choices=BLOCKS, action="append",
+                        help="block whose dv/BLOCK/coverage/suites.txt is run (every block if none)")
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge and check the data of an earlier run")
+    args = parser.parse_args()
+    blocks = args.block or list(BLOCKS)
+    start = time.time()
+    failures = []
+
+    # A misspelt line of the known-failure list would hide a failure, and so
+    # would a known miss that names no cover group of any block
+    try:
+        setups = {block: read_suites(os.path.join(ROOT, "dv", block, "coverage", "suites.txt"))
+                  for block in BLOCKS}
+        known_failures.entries()
+    except (OSError, ValueError) as error:
+        log_line(f"FAIL: {error}")
+        log_line("coverage: FAIL before any run")
+        return 1
+    groups = [group for setup in setups.values() for group in setup["covergroups"]]
+    for name in known_failures.misses("coverage"):
+        if not any(name.startswith(group + ".") for group in groups):
+            failures.append(f"known miss {name} names no cover group of any block")
+
+    # The blocks run one after the other, each with every job
+    for block in blocks:
+        block_start = time.time()
+        log_line(f"coverage {block}:")
+        block_failures = run_block(block, setups[block], os.path.abspath(os.path.join(args.build, block)),
+                                   args.jobs, args.report_only)
+        failures += block_failures
+        log_line(f"coverage {block}: {'FAIL' if block_failures else 'PASS'} "
+                 f"after {time.time() - block_start:.0f} s")
+        log_line("")
+
     for failure in failures:
         log_line(f"FAIL: {failure}")
     log_line(f"coverage: {'FAIL' if failures else 'PASS'} after {time.time() - start:.0f} s")
