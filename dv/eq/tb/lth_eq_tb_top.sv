@@ -1,5 +1,6 @@
 // Top-level testbench of lth_eq
 `timescale 1ns / 1ps
+`include "lth_eq_tb_cover.sv"
 
 module lth_eq_tb_top #(
     parameter int LANES = 16
@@ -85,6 +86,25 @@ module lth_eq_tb_top #(
       .pprot(pprot),
       .prdata(prdata),
       .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  lth_eq_tb_cover #(
+      .LANES(LANES)
+  ) cover_points (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_valid),
+      .out_valid(out_valid),
+      .out_sym(out_sym),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .prdata(prdata),
       .pslverr(pslverr),
       .irq(irq)
   );
