@@ -32,4 +32,31 @@ package lth_eq_model_dpi_pkg;
   // kind 0 constant modulus, 1 radius directed
   import "DPI-C" function void lth_eq_ring(input int kind, input int modulation, input real scale,
                                            input int ring_shift, output int ring[]);
+
+  // Target measurements. The plant draws its state of polarization and principal
+  // axis from seed; lth_eq_perf_channel gives the angle (0), its Stokes axis (1 to 3)
+  // and the axis angle (4).
+  import "DPI-C" function void lth_eq_perf_plant_init(
+      input int lanes, input int modulation, input int seed, input real dgd, input real esn0_db,
+      input real scale, input real freq_offset, input real linewidth);
+  import "DPI-C" function real lth_eq_perf_channel(input int index);
+  import "DPI-C" function void lth_eq_perf_plant_beat(output int smp[]);
+  // RTL output beats in order, and once after every push the real path's beat
+  import "DPI-C" function void lth_eq_perf_received(input int sym[]);
+  import "DPI-C" function void lth_eq_perf_take_real();
+  // path 0 the RTL's output, 1 the real path; 0 when no block is ready
+  import "DPI-C" function int lth_eq_perf_block(input int path, output real snr_db,
+                                                output real rel_phase);
+  import "DPI-C" function void lth_eq_perf_matched_filter(input int taps, input real gain,
+                                                         output int tap[]);
+  // Acquisition channel drawn from the seed: rotation angle and Stokes axis of the state of
+  // polarization, angle of the principal axes
+  import "DPI-C" function void lth_eq_perf_acq_plant_init(
+      input int lanes, input int modulation, input int seed, input real dgd, input real esn0_db,
+      input real scale, output real sop_angle, output real sop_axis_1, output real sop_axis_2,
+      output real sop_axis_3, output real pmd_angle);
+  // Fit of the next complete block, SNRs in dB. Returns 0 when no block is ready.
+  import "DPI-C" function int lth_eq_perf_acq_snr_block(output real snr_db, output real snr_x_db,
+                                                         output real snr_y_db, output int delay,
+                                                         output int swapped);
 endpackage
