@@ -422,35 +422,35 @@ the access.
 Signed read fields are sign-extended to 32 bits. A write of ``TAP_RE`` or
 ``TAP_IM`` takes bits [23:0].
 
-================= ================= ===============================================
-Field             Reset             Legal values and meaning
-================= ================= ===============================================
-``COMMIT``        0                 Write 1 to request a commit. Reads 1 while
-                                    pending. Writing 0 has no effect.
-``INIT``          0                 Travels with the next commit as an
-                                    initialization request and clears when that
-                                    commit is taken
-``CLEAR``         0                 Write 1 clears the three counters. Reads 0.
-``INIT_PENDING``  0                 See `Tap engine`_
-``COMMIT_PENDING`` 0                ``COMMIT`` requested and not yet taken
-``ADAPT_H``       0                 Tap updates at period ends
-``ADAPT_J``       0                 Gradient step of the tracker
-``PHASE_EN``      0                 Relative phase step of the tracker
-``MU_H``          24                Any, right shift of the tap update
-``MU_J``          32                Any, right shift of the tracker step
-``MU_P``          14                Any, right shift of the phase step
-``RING_SHIFT``    0                 Any, right shift of ``pw`` for the ring index
-``NTAPS``         ``TAPS_MAX``      Odd, 1 to ``TAPS_MAX``
-``UPDATE_PERIOD`` 1024              ``U`` to 65535
-``MON_BLOCK``     8                 Any, ``2**MON_BLOCK`` beats a block
-``XCORR_THR``     0xFFFFFFFF        Any
-``INDEX``         0                 0 to ``TAPS_MAX - 1``
-``FILTER``        0                 0 ``xx``, 1 ``xy``, 2 ``yx``, 3 ``yy``
-                                    (output, input)
-``SET``           0                 0 the working taps (read only), 1 the load set
-``TAP_RE/IM``     identity          A write with ``SET = 0`` is illegal
-``RING[i]``       0                 Any
-================= ================= ===============================================
+================== ================= ===============================================
+Field              Reset             Legal values and meaning
+================== ================= ===============================================
+``COMMIT``         0                 Write 1 to request a commit. Reads 1 while
+                                     pending. Writing 0 has no effect.
+``INIT``           0                 Travels with the next commit as an
+                                     initialization request and clears when that
+                                     commit is taken
+``CLEAR``          0                 Write 1 clears the three counters. Reads 0.
+``INIT_PENDING``   0                 See `Tap engine`_
+``COMMIT_PENDING`` 0                 ``COMMIT`` requested and not yet taken
+``ADAPT_H``        0                 Tap updates at period ends
+``ADAPT_J``        0                 Gradient step of the tracker
+``PHASE_EN``       0                 Relative phase step of the tracker
+``MU_H``           24                Any, right shift of the tap update
+``MU_J``           32                Any, right shift of the tracker step
+``MU_P``           14                Any, right shift of the phase step
+``RING_SHIFT``     0                 Any, right shift of ``pw`` for the ring index
+``NTAPS``          ``TAPS_MAX``      Odd, 1 to ``TAPS_MAX``
+``UPDATE_PERIOD``  1024              ``U`` to 65535
+``MON_BLOCK``      8                 Any, ``2**MON_BLOCK`` beats a block
+``XCORR_THR``      0xFFFFFFFF        Any
+``INDEX``          0                 0 to ``TAPS_MAX - 1``
+``FILTER``         0                 0 ``xx``, 1 ``xy``, 2 ``yx``, 3 ``yy``
+                                     (output, input)
+``SET``            0                 0 the working taps (read only), 1 the load set
+``TAP_RE/IM``      identity          A write with ``SET = 0`` is illegal
+``RING[i]``        0                 Any
+================== ================= ===============================================
 
 The identity filter has ``h_xx[C] = h_yy[C] = 2**20`` and every other tap 0,
 and the bank in use after reset holds its transform. The read-only registers
