@@ -24,7 +24,7 @@ def log_line(text):
 
 def read_suites(path):
     """The block's file: one setting a line, units and top-level suites."""
-    setup = {"unit": [], "top": [], "flags": [], "top_suite": ["top"]}
+    setup = {"unit": [], "top": [], "suites": [], "flags": [], "top_suite": ["top"]}
     with open(path) as handle:
         for line in handle:
             fields = shlex.split(line, comments=True)
@@ -32,6 +32,7 @@ def read_suites(path):
                 continue
             if fields[0] in ("unit", "top"):
                 setup[fields[0]].append(fields[1:])
+                setup["suites"].append((fields[0], fields[1:]))
             else:
                 setup[fields[0]] = fields[1:]
     return setup
@@ -61,20 +62,24 @@ def suite_commands(setup, build, dat_dir):
     # -O1 its largest files take minutes each and the build outlasts the tests.
     flags = " ".join([f"--coverage-line --coverage-user {ROOT}/{setup['config'][0]} -CFLAGS -O0"]
                      + setup["flags"])
-    common = ["JOBS=2", f"COVERAGE_FLAGS={flags}", f"COVERAGE_DIR={dat_dir}"]
+    common = ["JOBS=1", f"COVERAGE_FLAGS={flags}", f"COVERAGE_DIR={dat_dir}"]
     suite = setup["top_suite"][0]
+    # Suites start in the order of the file, so that it can put the long poles first
     commands = []
-    for directory, cases, *words in setup["top"]:
-        variants, overrides = top_variants(words)
-        for variant in variants:
-            commands.append((f"{suite}:{variant}", [
-                "make", "-C", os.path.join(ROOT, directory), "test", f"VARIANTS={variant}",
-                f"CASES={os.path.join(ROOT, cases)}", f"BUILD_ROOT={build}/tb",
-                f"LOG_DIR={build}/logs/{suite}_{variant}", "COPT=-O0", "RUN_TIMEOUT=900"]
-                + common + overrides))
-    for name, directory, *overrides in setup["unit"]:
-        commands.append((name, ["make", "-C", os.path.join(ROOT, directory), "test",
-                                f"BUILD_DIR={build}/unit_{name}"] + common + overrides))
+    for kind, fields in setup["suites"]:
+        if kind == "top":
+            directory, cases, *words = fields
+            variants, overrides = top_variants(words)
+            for variant in variants:
+                commands.append((f"{suite}:{variant}", [
+                    "make", "-C", os.path.join(ROOT, directory), "test", f"VARIANTS={variant}",
+                    f"CASES={os.path.join(ROOT, cases)}", f"BUILD_ROOT={build}/tb",
+                    f"LOG_DIR={build}/logs/{suite}_{variant}", "COPT=-O0", "RUN_TIMEOUT=900"]
+                    + common + overrides))
+        else:
+            name, directory, *overrides = fields
+            commands.append((name, ["make", "-C", os.path.join(ROOT, directory), "test",
+                                    f"BUILD_DIR={build}/unit_{name}"] + common + overrides))
     return commands
 
 
@@ -255,15 +260,20 @@ def run_block(block, setup, build, jobs, report_only):
         shutil.rmtree(dat_dir, ignore_errors=True)
         os.makedirs(dat_dir)
         os.makedirs(os.path.join(build, "logs"), exist_ok=True)
+        # A case list may be split over several top lines
+        built = {}
         for directory, cases, *words in setup["top"]:
+            built.setdefault(cases, set()).update(top_variants(words)[0])
+        for cases, variants in built.items():
             with open(os.path.join(ROOT, cases)) as handle:
                 listed = {line.split()[0] for line in handle
                           if line.split() and not line.split()[0].startswith("#")}
-            for variant in sorted(listed - set(top_variants(words)[0])):
+            for variant in sorted(listed - variants):
                 failures.append(f"top variant {variant} of the case list has no coverage build")
 
-        # Each suite compiles with two jobs
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
+        # Each suite compiles with one job and most of its time is simulation,
+        # which is single-threaded, so every job runs a suite of its own
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
             tasks = [pool.submit(run_suite, name, command, build)
                      for name, command in suite_commands(setup, build, dat_dir)]
             for task in tasks:
