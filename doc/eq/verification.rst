@@ -16,9 +16,14 @@ Coverage
 
 ``make coverage`` runs the unit tests and the top-level tests of
 ``dv/eq/coverage/suites.txt`` with Verilator's line, branch and user coverage
-and merges the data. Nothing is built at ``LANES = 128``: the units run at
+and merges the data. Nothing is built at ``LANES = 128``. The units run at
 their usual sets without it, and the top level at ``LANES`` 8 and 16. The
-checkers and the testbenches are not counted.
+checkers and the testbenches are not counted. Every suite compiles with one
+job, and the suites start in the order of the file. The transform and tap
+engine units come first because they build one binary per set in turn and
+take longer than either top-level variant. The phase recovery runs first and
+the equalizer after it, and ``scripts/coverage.py --block eq`` runs the
+equalizer alone.
 
 The figures cover every file of ``rtl/eq/lth_eq.f``. That list contains the
 delay-line wrapper ``rtl/common/lth_delay_mem.sv``, so the wrapper appears in
@@ -48,10 +53,15 @@ operands cannot reach the limit:
   and that count is kept.
 
 Verilator 5.052 does not count an ``if`` arm whose body is a ``return`` inside
-a function. The saturation arms of the transform butterflies, the filter
-bins and the tracker's step and rate clamps are written that way, so they
-show as missed although the function counts show them taken. They are not
-excluded and count against the figures.
+a function. The shift-by-zero arm of the butterflies' ``round_shift``, the
+saturation arms of the butterflies' and filter bins' ``saturate`` and the
+arms of the tracker's ``grad_round`` and ``step_clamp`` are written that way,
+so they show as missed. They are not excluded and count against the figures.
+They are exactly the misses of the last run, 8 lines and 5 branches in
+``lth_eq_fft_butterfly.sv``, ``lth_eq_filter_bin.sv`` and
+``lth_eq_tracker_loop.sv``. When these functions assign a result variable
+instead, the arms are counted like any other and the totals of those three
+files change.
 
 Cover points
 ~~~~~~~~~~~~
@@ -134,3 +144,56 @@ Test                        What it drives and checks
                             shadows read their reset values, no commit is taken afterwards, and the
                             block runs the identity filter.
 =========================== ===========================================================================
+
+Results
+~~~~~~~
+
+The equalizer's part of ``make coverage`` was run with 3 jobs on this
+revision. Every suite passed, and the block passed on all three criteria.
+
+================================ ================== ==================
+File                             Lines              Branches
+================================ ================== ==================
+``lth_delay_mem.sv``             12 of 12           2 of 2
+``lth_eq_ingress.sv``            11 of 11           8 of 8
+``lth_eq_fft_butterfly.sv``      55 of 57           16 of 18
+``lth_eq_fft_column.sv``         1 of 1             2 of 2
+``lth_eq_filter_bin.sv``         40 of 42           11 of 12
+``lth_eq_filter.sv``             3 of 3             12 of 12
+``lth_eq_sum_tree.sv``           8 of 8             6 of 6
+``lth_eq_tracker_lane.sv``       69 of 69           22 of 22
+``lth_eq_tracker_loop.sv``       97 of 101          52 of 54
+``lth_eq_monitor.sv``            46 of 46           24 of 24
+``lth_eq_pol_tracker.sv``        23 of 23           8 of 8
+``lth_eq_adapt_acc.sv``          54 of 54           14 of 14
+``lth_eq_adapt_dft.sv``          61 of 61           14 of 14
+``lth_eq_adapt.sv``              80 of 80           50 of 50
+``lth_eq_regs_stats.sv``         10 of 10           14 of 14
+``lth_eq_regs.sv``               61 of 61           40 of 40
+``lth_eq.sv``                    5 of 5             none
+Equalizer                        636 of 644 (98.8%) 295 of 300 (98.3%)
+================================ ================== ==================
+
+The packages and ``lth_eq_fft.sv`` hold no procedural code, so they have no
+points. All 81 bins of the 11 cover groups were hit, and there are no known
+misses.
+
+============================ ============ ======================================
+Suite                        Time (s)     Result
+============================ ============ ======================================
+``eq_fft``                   1481         10 of 10 sets pass
+``eq_adapt``                 1356         10 of 10 pass
+``eq_top`` at ``LANES = 16`` 780          16 of 16 pass
+``eq_top`` at ``LANES = 8``  406          16 of 16 pass
+``eq_filter``                537          2 of 2 pass
+``eq_tracker``               242          21 of 21 pass
+``eq_ingress``               227          9 of 9 pass
+``eq_regs``                  101          28 of 28 pass
+============================ ============ ======================================
+
+The whole part took 1,890 s on 3 jobs, on a machine shared with other work at
+a load average near 19 on 8 cores, and used 35 minutes of CPU time. That run
+started the two top-level variants first, so the transform unit began only
+when the ``LANES = 8`` variant had finished, at 406 s, and it closed the run.
+The suites now start in the order of the table above. With the same suite
+times that order would end near 1,720 s, but it has not been timed.
