@@ -115,7 +115,10 @@ def source_lines(spec, first):
 
 
 def read_exclusions(path):
-    """file -> list of [low, high, reason, uses]; a line without a reason fails."""
+    """file -> list of [low, high, reason, uses]; a line without a reason fails.
+
+    A quoted text after the range must occur in the source lines of the range,
+    so that an exclusion cannot drift onto other code when lines move."""
     exclusions = {}
     errors = []
     with open(path) as handle:
@@ -123,13 +126,24 @@ def read_exclusions(path):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            match = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?\s+(.+)", line)
+            match = re.fullmatch(r'(\S+):(\d+)(?:-(\d+))?(?:\s+"([^"]+)")?\s+(.+)', line)
             if not match:
                 errors.append(f"exclusions line {number}: needs file:line[-line] and a reason")
                 continue
             low = int(match.group(2))
             high = int(match.group(3) or low)
-            exclusions.setdefault(match.group(1), []).append([low, high, match.group(4), 0])
+            anchor = match.group(4)
+            if anchor is not None:
+                try:
+                    with open(os.path.join(ROOT, match.group(1))) as source:
+                        text = source.read().splitlines()[low - 1:high]
+                except OSError as error:
+                    errors.append(f"exclusions line {number}: {error}")
+                    continue
+                if not any(anchor in source_line for source_line in text):
+                    errors.append(f"exclusions line {number}: {anchor!r} is not in "
+                                  f"{match.group(1)}:{low}-{high}")
+            exclusions.setdefault(match.group(1), []).append([low, high, match.group(5), 0])
     return exclusions, errors
 
 

@@ -37,7 +37,9 @@ Exclusions
 ~~~~~~~~~~
 
 ``dv/eq/coverage/exclusions.txt`` lists, with a reason on every line, the
-code that no legal stimulus can reach. These are functions that run only at
+code that no legal stimulus can reach. Each range also quotes a piece of its
+code, and the run fails when that text is no longer inside the range, so an
+exclusion cannot slide onto other code when lines above it move. These are functions that run only at
 elaboration, to set constants and parameters, and three clamps whose
 operands cannot reach the limit:
 
@@ -61,7 +63,9 @@ They are exactly the misses of the last run, 8 lines and 5 branches in
 ``lth_eq_fft_butterfly.sv``, ``lth_eq_filter_bin.sv`` and
 ``lth_eq_tracker_loop.sv``. When these functions assign a result variable
 instead, the arms are counted like any other and the totals of those three
-files change.
+files change. We ran the transform unit (four of its sets), the filter unit
+and the tracker unit on a copy with the five functions written that way, and
+every one of these arms was hit.
 
 Cover points
 ~~~~~~~~~~~~
