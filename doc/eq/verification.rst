@@ -185,19 +185,17 @@ misses.
 ============================ ============ ======================================
 Suite                        Time (s)     Result
 ============================ ============ ======================================
-``eq_fft``                   1481         10 of 10 sets pass
-``eq_adapt``                 1356         10 of 10 pass
-``eq_top`` at ``LANES = 16`` 780          16 of 16 pass
-``eq_top`` at ``LANES = 8``  406          16 of 16 pass
-``eq_filter``                537          2 of 2 pass
-``eq_tracker``               242          21 of 21 pass
-``eq_ingress``               227          9 of 9 pass
-``eq_regs``                  101          28 of 28 pass
+``eq_fft``                   968          10 of 10 sets pass
+``eq_adapt``                 954          10 of 10 pass
+``eq_top`` at ``LANES = 16`` 802          16 of 16 pass
+``eq_top`` at ``LANES = 8``  276          16 of 16 pass
+``eq_filter``                97           2 of 2 pass
+``eq_tracker``               281          21 of 21 pass
+``eq_ingress``               218          9 of 9 pass
+``eq_regs``                  129          28 of 28 pass
 ============================ ============ ======================================
 
-The whole part took 1,890 s on 3 jobs, on a machine shared with other work at
-a load average near 19 on 8 cores, and used 35 minutes of CPU time. That run
-started the two top-level variants first, so the transform unit began only
-when the ``LANES = 8`` variant had finished, at 406 s, and it closed the run.
-The suites now start in the order of the table above. With the same suite
-times that order would end near 1,720 s, but it has not been timed.
+The whole part took 1,272 s on 3 jobs and used 40 minutes of CPU time. The
+machine was shared with other work, at a load average that fell from about 15
+to 10 during the run. An earlier run with the top-level variants started
+first took 1,890 s at a load average near 19, and gave the same figures.
