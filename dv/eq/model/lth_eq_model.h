@@ -117,6 +117,9 @@ class Model {
   Ci working_tap(int filter, int index) const;
   Ci load_tap_value(int filter, int index) const;
   Ci bank_tap(int filter, int bin) const;  // bank in use for the next beat
+  // Real path's working taps and J (0 for a, 1 for b), from which software can load a filter
+  cplx working_tap_real(int filter, int index) const { return taps_real_[filter][index]; }
+  cplx j_real(int which) const { return which == 0 ? a_real_ : b_real_; }
   const State& state() const { return st_; }
   const Config& config() const { return cfg_; }
   void clear_counters();

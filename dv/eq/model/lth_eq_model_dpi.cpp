@@ -1,3 +1,4 @@
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <memory>
@@ -184,5 +185,113 @@ void lth_eq_ring(int kind, int modulation, double scale, int ring_shift, const s
   const auto table = kind == 0 ? lth_eq::ring_cma(modulation, scale, ring_shift)
                                : lth_eq::ring_rd(modulation, scale, ring_shift);
   for (int i = 0; i < lth_eq::kRingEntries; ++i) *int_at(ring, i) = table[static_cast<size_t>(i)];
+}
+}
+
+// Polarization tracking measurements
+
+namespace {
+
+lth_eq::Config perf_track_config(const svOpenArrayHandle words) {
+  need(words, 70, "configuration");
+  lth_eq::Config c;
+  const int adapt = *int_at(words, 0);
+  const int step = *int_at(words, 1);
+  c.adapt_h = adapt & 1;
+  c.adapt_j = (adapt >> 1) & 1;
+  c.phase_en = (adapt >> 2) & 1;
+  c.mu_h = step & 0x3F;
+  c.mu_j = (step >> 8) & 0x3F;
+  c.mu_p = (step >> 16) & 0x1F;
+  c.ring_shift = (step >> 24) & 0xF;
+  c.ntaps = *int_at(words, 2) & 0x3F;
+  c.period = *int_at(words, 3) & 0xFFFF;
+  c.mon_block = *int_at(words, 4) & 0xF;
+  c.xcorr_thr = static_cast<uint32_t>(*int_at(words, 5));
+  for (int i = 0; i < lth_eq::kRingEntries; ++i) c.ring[static_cast<size_t>(i)] = *int_at(words, 6 + i) & 0xFFFFF;
+  return c;
+}
+
+lth_eq::PlantConfig perf_track_plant(int lanes, int modulation, int seed, double dgd, double pmd_angle,
+                                     double sop_rate, double sop_start, int sop_after_delay,
+                                     const svOpenArrayHandle axis, double esn0_db, double scale) {
+  need(axis, 3, "axis");
+  lth_eq::PlantConfig c;
+  c.lanes = lanes;
+  c.modulation = modulation;
+  c.seed = static_cast<uint64_t>(seed);
+  c.dgd = dgd;
+  c.pmd_angle = pmd_angle;
+  c.sop_rate = sop_rate;
+  c.sop_start = sop_start;
+  c.sop_after_delay = sop_after_delay != 0;
+  for (int i = 0; i < 3; ++i) c.sop_axis[i] = *real_at(axis, i);
+  c.noise = esn0_db < 99.0;
+  c.esn0_db = esn0_db;
+  c.scale = scale;
+  return c;
+}
+
+}  // namespace
+
+extern "C" {
+
+// The plant of lth_eq_plant_init with the rotation about axis[0..2], a unit Stokes vector
+void lth_eq_perf_track_plant_init(int lanes, int modulation, int seed, double dgd, double pmd_angle,
+                                  double sop_rate, double sop_start, int sop_after_delay,
+                                  const svOpenArrayHandle axis, double esn0_db, double scale) {
+  plant = std::make_unique<lth_eq::Plant>(perf_track_plant(lanes, modulation, seed, dgd, pmd_angle, sop_rate,
+                                                           sop_start, sop_after_delay, axis, esn0_db, scale));
+  meter = std::make_unique<lth_eq::SnrMeter>();
+  plant_lanes = lanes;
+}
+
+// The meter's next block with its fitted mapping; returns 0 when none is ready
+int lth_eq_perf_track_snr_block(double* snr_db, int* swapped, int* delay) {
+  if (!meter) return 0;
+  const lth_eq::SnrResult r = meter->next_block();
+  if (!r.valid) return 0;
+  *snr_db = r.snr_db;
+  *swapped = r.swapped ? 1 : 0;
+  *delay = r.delay;
+  return 1;
+}
+
+// Runs a model of its own on the plant with the rotation stopped at sop_start:
+// first_beats with the configuration first, then second_beats with second. The
+// real path's working taps, with its J folded in, go to
+// taps[((filter * TAPS_MAX) + index) * 2 + 0/1]. The shared model, plant and
+// meter are left alone.
+void lth_eq_perf_track_train(int lanes, int modulation, int seed, double dgd, double pmd_angle, double sop_start,
+                             int sop_after_delay, const svOpenArrayHandle axis, double esn0_db, double scale,
+                             const svOpenArrayHandle first, int first_beats, const svOpenArrayHandle second,
+                             int second_beats, const svOpenArrayHandle taps) {
+  lth_eq::Plant source(
+      perf_track_plant(lanes, modulation, seed, dgd, pmd_angle, 0.0, sop_start, sop_after_delay, axis, esn0_db, scale));
+  lth_eq::Model trainee(lanes);
+  const int taps_max = trainee.geometry().taps_max;
+  need(taps, 8 * taps_max, "tap array");
+  trainee.commit(perf_track_config(first), false);
+  for (int k = 0; k < first_beats + second_beats; ++k) {
+    if (k == first_beats) trainee.commit(perf_track_config(second), false);
+    std::vector<lth_eq::Ci> smp[lth_eq::kPols];
+    source.beat(smp);
+    trainee.push(smp);
+  }
+
+  // J = [a b; -conj(b) conj(a)] moved ahead of the filter
+  const lth_eq::cplx a = trainee.j_real(0) / 65536.0;
+  const lth_eq::cplx b = trainee.j_real(1) / 65536.0;
+  for (int q = 0; q < lth_eq::kPols; ++q)
+    for (int t = 0; t < taps_max; ++t) {
+      const lth_eq::cplx hx = trainee.working_tap_real(q, t);
+      const lth_eq::cplx hy = trainee.working_tap_real(2 + q, t);
+      const lth_eq::cplx folded[lth_eq::kPols] = {a * hx + b * hy, -std::conj(b) * hx + std::conj(a) * hy};
+      for (int p = 0; p < lth_eq::kPols; ++p) {
+        const int f = 2 * p + q;
+        *int_at(taps, (f * taps_max + t) * 2) = static_cast<int>(std::lround(folded[p].real()));
+        *int_at(taps, (f * taps_max + t) * 2 + 1) = static_cast<int>(std::lround(folded[p].imag()));
+      }
+    }
 }
 }
