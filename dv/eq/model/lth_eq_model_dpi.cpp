@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <memory>
+#include <random>
 #include <vector>
 
 #include "lth_eq_model.h"
@@ -212,10 +213,15 @@ lth_eq::Config perf_track_config(const svOpenArrayHandle words) {
   return c;
 }
 
+// A real open array reads the same element at every index under Verilator 5.052,
+// so the axis comes as three scalars. A non-unit axis would give the plant a gain.
 lth_eq::PlantConfig perf_track_plant(int lanes, int modulation, int seed, double dgd, double pmd_angle,
-                                     double sop_rate, double sop_start, int sop_after_delay,
-                                     const svOpenArrayHandle axis, double esn0_db, double scale) {
-  need(axis, 3, "axis");
+                                     double sop_rate, double sop_start, int sop_after_delay, double axis_1,
+                                     double axis_2, double axis_3, double esn0_db, double scale) {
+  if (std::fabs(axis_1 * axis_1 + axis_2 * axis_2 + axis_3 * axis_3 - 1.0) > 1e-9) {
+    std::fprintf(stderr, "lth_eq_perf_track: axis (%g, %g, %g) is not a unit vector\n", axis_1, axis_2, axis_3);
+    std::abort();
+  }
   lth_eq::PlantConfig c;
   c.lanes = lanes;
   c.modulation = modulation;
@@ -225,7 +231,9 @@ lth_eq::PlantConfig perf_track_plant(int lanes, int modulation, int seed, double
   c.sop_rate = sop_rate;
   c.sop_start = sop_start;
   c.sop_after_delay = sop_after_delay != 0;
-  for (int i = 0; i < 3; ++i) c.sop_axis[i] = *real_at(axis, i);
+  c.sop_axis[0] = axis_1;
+  c.sop_axis[1] = axis_2;
+  c.sop_axis[2] = axis_3;
   c.noise = esn0_db < 99.0;
   c.esn0_db = esn0_db;
   c.scale = scale;
@@ -236,14 +244,29 @@ lth_eq::PlantConfig perf_track_plant(int lanes, int modulation, int seed, double
 
 extern "C" {
 
-// The plant of lth_eq_plant_init with the rotation about axis[0..2], a unit Stokes vector
+// The plant of lth_eq_plant_init with the rotation about a unit Stokes vector
 void lth_eq_perf_track_plant_init(int lanes, int modulation, int seed, double dgd, double pmd_angle,
-                                  double sop_rate, double sop_start, int sop_after_delay,
-                                  const svOpenArrayHandle axis, double esn0_db, double scale) {
+                                  double sop_rate, double sop_start, int sop_after_delay, double axis_1,
+                                  double axis_2, double axis_3, double esn0_db, double scale) {
   plant = std::make_unique<lth_eq::Plant>(perf_track_plant(lanes, modulation, seed, dgd, pmd_angle, sop_rate,
-                                                           sop_start, sop_after_delay, axis, esn0_db, scale));
+                                                           sop_start, sop_after_delay, axis_1, axis_2, axis_3,
+                                                           esn0_db, scale));
   meter = std::make_unique<lth_eq::SnrMeter>();
   plant_lanes = lanes;
+}
+
+// Rotation axis, uniform on the sphere, and an angle in [0, 2 pi), from the seed alone
+void lth_eq_perf_track_draw(int seed, double* axis_1, double* axis_2, double* axis_3, double* angle) {
+  std::mt19937_64 rng(0x9E3779B97F4A7C15ull ^ static_cast<uint64_t>(seed));
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const double pi = 3.14159265358979323846;
+  const double height = 2.0 * unit(rng) - 1.0;
+  const double azimuth = 2.0 * pi * unit(rng);
+  const double radius = std::sqrt(1.0 - height * height);
+  *axis_1 = radius * std::cos(azimuth);
+  *axis_2 = radius * std::sin(azimuth);
+  *axis_3 = height;
+  *angle = 2.0 * pi * unit(rng);
 }
 
 // The meter's next block with its fitted mapping; returns 0 when none is ready
@@ -263,11 +286,11 @@ int lth_eq_perf_track_snr_block(double* snr_db, int* swapped, int* delay) {
 // taps[((filter * TAPS_MAX) + index) * 2 + 0/1]. The shared model, plant and
 // meter are left alone.
 void lth_eq_perf_track_train(int lanes, int modulation, int seed, double dgd, double pmd_angle, double sop_start,
-                             int sop_after_delay, const svOpenArrayHandle axis, double esn0_db, double scale,
-                             const svOpenArrayHandle first, int first_beats, const svOpenArrayHandle second,
-                             int second_beats, const svOpenArrayHandle taps) {
-  lth_eq::Plant source(
-      perf_track_plant(lanes, modulation, seed, dgd, pmd_angle, 0.0, sop_start, sop_after_delay, axis, esn0_db, scale));
+                             int sop_after_delay, double axis_1, double axis_2, double axis_3, double esn0_db,
+                             double scale, const svOpenArrayHandle first, int first_beats,
+                             const svOpenArrayHandle second, int second_beats, const svOpenArrayHandle taps) {
+  lth_eq::Plant source(perf_track_plant(lanes, modulation, seed, dgd, pmd_angle, 0.0, sop_start, sop_after_delay,
+                                        axis_1, axis_2, axis_3, esn0_db, scale));
   lth_eq::Model trainee(lanes);
   const int taps_max = trainee.geometry().taps_max;
   need(taps, 8 * taps_max, "tap array");

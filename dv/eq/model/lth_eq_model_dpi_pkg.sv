@@ -32,18 +32,21 @@ package lth_eq_model_dpi_pkg;
   // kind 0 constant modulus, 1 radius directed
   import "DPI-C" function void lth_eq_ring(input int kind, input int modulation, input real scale,
                                            input int ring_shift, output int ring[]);
-  // Polarization tracking: the plant with the rotation about axis (unit Stokes vector),
-  // the meter's fitted mapping per block, and a converged filter of a static channel
+  // Polarization tracking: the plant with the rotation about a unit Stokes vector, the
+  // meter's fitted mapping per block, and a converged filter of a static channel
   import "DPI-C" function void lth_eq_perf_track_plant_init(
       input int lanes, input int modulation, input int seed, input real dgd, input real pmd_angle,
-      input real sop_rate, input real sop_start, input int sop_after_delay, input real axis[],
-      input real esn0_db, input real scale);
+      input real sop_rate, input real sop_start, input int sop_after_delay, input real axis_1,
+      input real axis_2, input real axis_3, input real esn0_db, input real scale);
+  import "DPI-C" function void lth_eq_perf_track_draw(input int seed, output real axis_1,
+                                                      output real axis_2, output real axis_3,
+                                                      output real angle);
   import "DPI-C" function int lth_eq_perf_track_snr_block(output real snr_db, output int swapped,
                                                           output int delay);
   // taps[((filter*TAPS_MAX)+index)*2 + 0/1], the real path's taps with its J folded in
   import "DPI-C" function void lth_eq_perf_track_train(
       input int lanes, input int modulation, input int seed, input real dgd, input real pmd_angle,
-      input real sop_start, input int sop_after_delay, input real axis[], input real esn0_db,
-      input real scale, input int first[], input int first_beats, input int second[],
-      input int second_beats, output int taps[]);
+      input real sop_start, input int sop_after_delay, input real axis_1, input real axis_2,
+      input real axis_3, input real esn0_db, input real scale, input int first[],
+      input int first_beats, input int second[], input int second_beats, output int taps[]);
 endpackage
