@@ -7,7 +7,7 @@
   localparam int TRACK_CMA_BEATS = 6000;
   localparam int TRACK_RD_BEATS = 50000;
   localparam int TRACK_SETTLE_SYMBOLS = 256000;
-  localparam int TRACK_MEASURE_SYMBOLS = 1280000;
+  localparam int TRACK_MEASURE_SYMBOLS = 5120000;
   localparam int TRACK_BLOCK_SYMBOLS = 1024;
 
   // The training model runs at 16 lanes, or fewer in a narrower build, because
