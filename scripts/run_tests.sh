@@ -32,6 +32,7 @@ fi
 # binaries, which start as soon as their build is done.
 entries=(
   "build:l128 - $wide_share dv/cpr/tb build VARIANT=l128"
+  "build:eq_l128 - $wide_share dv/eq/tb build VARIANT=l128"
   "build:l128_noml - $wide_share dv/cpr/tb build VARIANT=l128_noml"
   "build:l128_nocross - $wide_share dv/cpr/tb build VARIANT=l128_nocross"
   "build:l128_notrk - $wide_share dv/cpr/tb build VARIANT=l128_notrk"
@@ -45,6 +46,7 @@ entries=(
   "top_wide:l128_noml build:l128_noml 1 dv/cpr/tb test-wide VARIANTS=l128_noml"
   "top_wide:l128_nocross build:l128_nocross 1 dv/cpr/tb test-wide VARIANTS=l128_nocross"
   "top_wide:l128_notrk build:l128_notrk 1 dv/cpr/tb test-wide VARIANTS=l128_notrk"
+  "eq_top_wide:l128 build:eq_l128 1 dv/eq/tb test-wide VARIANTS=l128"
   "eq_fft - 2 dv/eq/unit/fft test"
   "eq_tracker - 2 dv/eq/unit/tracker test"
   "eq_adapt - 2 dv/eq/unit/adapt test"
@@ -77,10 +79,15 @@ run_suite() {
     echo "$name: no Makefile in $dir" >"$log"
     return
   fi
+
+  # Both blocks name their full-width variant l128, so the equalizer's
+  # binaries go one folder down
+  local wide_root=$wide
+  [[ "$dir" == dv/eq/* ]] && wide_root=$wide/eq
   case "$name" in
-    build:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide" JOBS="$wide_jobs" >"$log" 2>&1 ;;
-    top_wide:*)
-      make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide" LOG_DIR="$build/$tag" PREBUILT=1 >"$log" 2>&1
+    build:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide_root" JOBS="$wide_jobs" >"$log" 2>&1 ;;
+    top_wide:* | eq_top_wide:*)
+      make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide_root" LOG_DIR="$build/$tag" PREBUILT=1 >"$log" 2>&1
       ;;
     perf:*)
       make -C "$dir" "$target" "${args[@]}" BUILD_DIR="$build/$tag" TB_BUILD_ROOT="$wide" PREBUILT=1 >"$log" 2>&1

@@ -30,10 +30,24 @@ ifeq ($(PARAMS),)
 $(error unknown VARIANT $(VARIANT))
 endif
 
+# The full-width build compiles each generated file on its own, with the
+# precompiled header, instead of concatenating them into one file per job.
+# Its constructors and settle code compile without optimization, and only the
+# evaluation code and the model take COPT.
+ifeq ($(VARIANT),l128)
+CXX_OPT :=
+MAKE_OPT := OPT_FAST=$(COPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COPT)
+SPLIT_FLAGS := --output-groups 0
+else
+CXX_OPT := $(COPT)
+MAKE_OPT := OPT_FAST=$(OPT) OPT_SLOW=-O0
+SPLIT_FLAGS :=
+endif
+
 VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wall -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-DECLFILENAME \
-	--top-module lth_eq_tb_top --timescale 1ns/1ps -j $(JOBS) -MAKEFLAGS "OPT_FAST=$(OPT) OPT_SLOW=-O0" \
-	-CFLAGS "-std=c++17 $(COPT) -I$(MODEL_DIR)" -I$(TB_DIR) -GLANES=$(PARAMS)
+	--top-module lth_eq_tb_top --timescale 1ns/1ps -j $(JOBS) -MAKEFLAGS "$(MAKE_OPT)" \
+	-CFLAGS "-std=c++17 $(CXX_OPT) -I$(MODEL_DIR)" -I$(TB_DIR) -GLANES=$(PARAMS) $(SPLIT_FLAGS)
 
 SIM := $(BUILD_DIR)/Vlth_eq_tb_top
 RTL_SOURCES := $(addprefix $(REPO_DIR)/,$(shell cat $(DUT_F) 2>/dev/null | grep -v '^\s*$$'))
@@ -56,10 +70,13 @@ run: $(SIM)
 	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS)
 
 # One line per test in the case list: variant, test, seed. VARIANTS picks some
-# variants of the list, separated by commas.
+# variants of the list, separated by commas. With PREBUILT=1 the binaries must
+# already be up to date, as when the test runner has built them, and a stale
+# or missing one fails its tests instead of being compiled again.
 VARIANTS ?=
 comma := ,
 VARIANT_LIST = $(subst $(comma), ,$(VARIANTS))
+PREBUILT ?= 0
 LOG_DIR ?= $(BUILD_ROOT)/logs
 TIMEOUT ?= 1800
 
@@ -73,7 +90,11 @@ test:
 	variants=$$(echo $$variants); \
 	failed_builds=""; \
 	for v in $$variants; do \
-		$(MAKE) --no-print-directory -s build VARIANT=$$v JOBS=$(JOBS) || failed_builds="$$failed_builds $$v"; \
+		if [ "$(PREBUILT)" = 1 ]; then \
+			$(MAKE) --no-print-directory -s -q VARIANT=$$v $(BUILD_ROOT)/$$v/Vlth_eq_tb_top || failed_builds="$$failed_builds $$v"; \
+		else \
+			$(MAKE) --no-print-directory -s build VARIANT=$$v JOBS=$(JOBS) || failed_builds="$$failed_builds $$v"; \
+		fi; \
 	done; \
 	grep -v '^\s*#' $(CASES) | awk 'NF' | while read v t s; do \
 		case " $$variants " in *" $$v "*) ;; *) continue;; esac; \
@@ -94,8 +115,10 @@ test:
 	test $$failed -eq 0
 
 # The LANES = 128 build takes far longer to compile than the whole main list
+WIDE_LOG_DIR := $(if $(filter command line,$(origin LOG_DIR)),$(LOG_DIR),$(BUILD_ROOT)/logs_wide)
+
 test-wide:
-	$(MAKE) --no-print-directory test CASES=$(WIDE_CASES) LOG_DIR=$(BUILD_ROOT)/logs_wide
+	$(MAKE) --no-print-directory test CASES=$(WIDE_CASES) LOG_DIR=$(WIDE_LOG_DIR)
 
 clean:
 	rm -rf $(BUILD_ROOT)
