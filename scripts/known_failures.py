@@ -21,6 +21,7 @@ CASE_LISTS = {
     "perf": "dv/cpr/tests/cases/perf_tests.txt",
     "eq_top": "dv/eq/tests/cases/top_tests.txt",
     "eq_top_wide": "dv/eq/tests/cases/top_tests_l128.txt",
+    "eq_perf": "dv/eq/tests/cases/perf_tests.txt",
 }
 FORMS = {suite: "FAIL test" if suite == "perf" else "variant test seed FAIL" for suite in CASE_LISTS}
 
@@ -40,8 +41,9 @@ def cases(suite):
 
 
 def test_of(suite, text):
-    """Test that a line's text names, such as "l16 soak 101" for top and top_wide
-    (from l16 soak 101 FAIL) or "ber_16qam" for perf (from FAIL ber_16qam)."""
+    """Test that a line's text names, such as "l16 soak 101" for top, top_wide and
+    the eq suites (from l16 soak 101 FAIL) or "ber_16qam" for perf (from FAIL
+    ber_16qam)."""
     words = text.split()
     if suite == "perf":
         return words[1] if len(words) >= 2 and words[0] == "FAIL" else None

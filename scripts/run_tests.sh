@@ -29,10 +29,13 @@ fi
 # name, job it waits for (- for none), cores it takes, directory, make target
 # and arguments. The name before a colon is the suite that known failures
 # name. Long poles come first: the full-width builds, then the runs on their
-# binaries, which start as soon as their build is done.
+# binaries, which start as soon as their build is done. Each tracking row of
+# the equalizer takes about 15 minutes of one core at LANES = 128, so the
+# three run side by side instead of in one job.
 entries=(
   "build:l128 - $wide_share dv/cpr/tb build VARIANT=l128"
   "build:eq_l128 - $wide_share dv/eq/tb build VARIANT=l128"
+  "build:eq_perf - 2 dv/eq/tb build-perf"
   "build:l128_noml - $wide_share dv/cpr/tb build VARIANT=l128_noml"
   "build:l128_nocross - $wide_share dv/cpr/tb build VARIANT=l128_nocross"
   "build:l128_notrk - $wide_share dv/cpr/tb build VARIANT=l128_notrk"
@@ -47,6 +50,12 @@ entries=(
   "top_wide:l128_nocross build:l128_nocross 1 dv/cpr/tb test-wide VARIANTS=l128_nocross"
   "top_wide:l128_notrk build:l128_notrk 1 dv/cpr/tb test-wide VARIANTS=l128_notrk"
   "eq_top_wide:l128 build:eq_l128 1 dv/eq/tb test-wide VARIANTS=l128"
+  "eq_perf:track_ahead_50k build:eq_l128 1 dv/eq/tb test-perf VARIANTS=l128 TESTS=^track_ahead_50k TIMEOUT=3600"
+  "eq_perf:track_ahead_500k build:eq_l128 1 dv/eq/tb test-perf VARIANTS=l128 TESTS=^track_ahead_500k TIMEOUT=3600"
+  "eq_perf:track_behind_50k build:eq_l128 1 dv/eq/tb test-perf VARIANTS=l128 TESTS=^track_behind_50k TIMEOUT=3600"
+  "eq_perf:static build:eq_perf 1 dv/eq/tb test-perf VARIANTS=l16 TESTS=^(static|narrow|offset)_"
+  "eq_perf:acq_16qam build:eq_perf 1 dv/eq/tb test-perf VARIANTS=l16 TESTS=^acquisition_16qam"
+  "eq_perf:acq_64qam build:eq_perf 1 dv/eq/tb test-perf VARIANTS=l16 TESTS=^acquisition_64qam"
   "eq_fft - 2 dv/eq/unit/fft test"
   "eq_tracker - 2 dv/eq/unit/tracker test"
   "eq_adapt - 2 dv/eq/unit/adapt test"
@@ -86,7 +95,7 @@ run_suite() {
   [[ "$dir" == dv/eq/* ]] && wide_root=$wide/eq
   case "$name" in
     build:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide_root" JOBS="$wide_jobs" >"$log" 2>&1 ;;
-    top_wide:* | eq_top_wide:*)
+    top_wide:* | eq_top_wide:* | eq_perf:*)
       make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide_root" LOG_DIR="$build/$tag" PREBUILT=1 >"$log" 2>&1
       ;;
     perf:*)
@@ -125,7 +134,7 @@ while :; do
     if [ "$used" -gt 0 ] && [ $((used + need)) -gt "$jobs" ]; then
       continue
     fi
-    if [[ "$name" == build:* ]] && [ "$wide_running" -ge "$wide_builds" ]; then
+    if [[ "$name" == build:*l128* ]] && [ "$wide_running" -ge "$wide_builds" ]; then
       continue
     fi
     # shellcheck disable=SC2086
@@ -134,7 +143,7 @@ while :; do
     cores[$name]=$need
     state[$name]=running
     used=$((used + need))
-    [[ "$name" == build:* ]] && wide_running=$((wide_running + 1))
+    [[ "$name" == build:*l128* ]] && wide_running=$((wide_running + 1))
     echo "start $name at $SECONDS s"
   done
   [ "$used" -gt 0 ] || break
@@ -142,7 +151,7 @@ while :; do
   name=${job_of[$finished]}
   state[$name]=ended
   used=$((used - cores[$name]))
-  [[ "$name" == build:* ]] && wide_running=$((wide_running - 1))
+  [[ "$name" == build:*l128* ]] && wide_running=$((wide_running - 1))
   echo "end $name at $SECONDS s"
 done
 

@@ -5,6 +5,7 @@ TB_DIR := $(REPO_DIR)/dv/eq/tb
 MODEL_DIR := $(REPO_DIR)/dv/eq/model
 CASES ?= $(REPO_DIR)/dv/eq/tests/cases/top_tests.txt
 WIDE_CASES := $(REPO_DIR)/dv/eq/tests/cases/top_tests_l128.txt
+PERF_CASES := $(REPO_DIR)/dv/eq/tests/cases/perf_tests.txt
 
 VERILATOR ?= verilator
 OPT ?= -O0
@@ -30,6 +31,11 @@ ifeq ($(PARAMS),)
 $(error unknown VARIANT $(VARIANT))
 endif
 
+# Verilator's make file puts OPT_FAST last on the model's compile lines, after
+# the -CFLAGS options, but first on those of the generated code. So at
+# LANES = 8 and 16, OPT sets the model's optimization and COPT that of the
+# generated code.
+#
 # The full-width build compiles each generated file on its own, with the
 # precompiled header, instead of concatenating them into one file per job.
 # Its constructors and settle code compile without optimization, and only the
@@ -54,7 +60,7 @@ RTL_SOURCES := $(addprefix $(REPO_DIR)/,$(shell cat $(DUT_F) 2>/dev/null | grep 
 TB_SOURCES := $(MODEL_DIR)/lth_eq_model_dpi_pkg.sv $(wildcard $(TB_DIR)/*.sv)
 MODEL_SOURCES := $(MODEL_DIR)/lth_eq_model.cpp $(MODEL_DIR)/lth_eq_model_dpi.cpp
 
-.PHONY: build run test test-wide clean
+.PHONY: build build-perf run test test-wide test-perf clean
 
 build: $(SIM)
 
@@ -70,10 +76,13 @@ run: $(SIM)
 	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS)
 
 # One line per test in the case list: variant, test, seed. VARIANTS picks some
-# variants of the list, separated by commas. With PREBUILT=1 the binaries must
+# variants of the list, separated by commas, and TESTS an extended regular
+# expression that a test's name must match. With PREBUILT=1 the binaries must
 # already be up to date, as when the test runner has built them, and a stale
 # or missing one fails its tests instead of being compiled again.
 VARIANTS ?=
+TESTS ?=
+SUITE ?= eq_top
 comma := ,
 VARIANT_LIST = $(subst $(comma), ,$(VARIANTS))
 PREBUILT ?= 0
@@ -85,7 +94,7 @@ test:
 	@variants=$$(grep -v '^\s*#' $(CASES) | awk 'NF {print $$1}' | sort -u); \
 	if [ -n "$(VARIANTS)" ]; then \
 		variants=$$(for v in $$variants; do case " $(VARIANT_LIST) " in *" $$v "*) echo $$v;; esac; done); \
-		[ -n "$$variants" ] || { echo "FAIL: no case of $(VARIANT_LIST) in $(CASES)"; echo "eq_top: 0 passed, 1 failed"; exit 1; }; \
+		[ -n "$$variants" ] || { echo "FAIL: no case of $(VARIANT_LIST) in $(CASES)"; echo "$(SUITE): 0 passed, 1 failed"; exit 1; }; \
 	fi; \
 	variants=$$(echo $$variants); \
 	failed_builds=""; \
@@ -98,6 +107,7 @@ test:
 	done; \
 	grep -v '^\s*#' $(CASES) | awk 'NF' | while read v t s; do \
 		case " $$variants " in *" $$v "*) ;; *) continue;; esac; \
+		if [ -n '$(TESTS)' ] && ! echo "$$t" | grep -Eq -- '$(TESTS)'; then continue; fi; \
 		log=$(LOG_DIR)/$$v.$$t.$$s.log; \
 		case " $$failed_builds " in *" $$v "*) echo "TEST $$t seed $$s: FAIL (build $$v)" > $$log; \
 			echo "$$v $$t $$s FAIL build"; continue;; esac; \
@@ -111,7 +121,7 @@ test:
 	passed=$$(grep -c "^[^ ].* PASS$$" $(LOG_DIR)/summary.txt); \
 	failed=$$(grep -c "^[^ ].* FAIL" $(LOG_DIR)/summary.txt); \
 	if [ $$((passed + failed)) -eq 0 ]; then echo "FAIL: no test ran"; failed=1; fi; \
-	echo "eq_top: $$passed passed, $$failed failed"; \
+	echo "$(SUITE): $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
 # The LANES = 128 build takes far longer to compile than the whole main list
@@ -119,6 +129,31 @@ WIDE_LOG_DIR := $(if $(filter command line,$(origin LOG_DIR)),$(LOG_DIR),$(BUILD
 
 test-wide:
 	$(MAKE) --no-print-directory test CASES=$(WIDE_CASES) LOG_DIR=$(WIDE_LOG_DIR)
+
+# Target measurements. The LANES = 16 rows run on a binary of their own, built
+# with PERF_OPT into PERF_ROOT, because the model takes most of their run time
+# and OPT = -O0 leaves it unoptimized. The LANES = 128 rows share the
+# full-width binary of test-wide. VARIANTS picks one of the two parts, and
+# each part closes with its own line.
+PERF_OPT ?= -O2
+PERF_ROOT ?= $(BUILD_ROOT)/perf
+PERF_LOG_DIR := $(if $(filter command line,$(origin LOG_DIR)),$(LOG_DIR),$(BUILD_ROOT)/logs_perf)
+PERF_VARIANTS := $(or $(VARIANT_LIST),l16 l128)
+
+build-perf:
+	$(MAKE) --no-print-directory build VARIANT=l16 BUILD_ROOT=$(PERF_ROOT) OPT=$(PERF_OPT)
+
+test-perf:
+	@status=0; \
+	for v in $(PERF_VARIANTS); do \
+		case $$v in \
+			l16) root=$(PERF_ROOT); opt="OPT=$(PERF_OPT)";; \
+			*) root=$(BUILD_ROOT); opt=;; \
+		esac; \
+		$(MAKE) --no-print-directory test CASES=$(PERF_CASES) SUITE=eq_perf VARIANTS=$$v \
+			BUILD_ROOT=$$root $$opt LOG_DIR=$(PERF_LOG_DIR)/$$v || status=1; \
+	done; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_ROOT)
