@@ -30,8 +30,8 @@ fi
 # and arguments. The name before a colon is the suite that known failures
 # name. Long poles come first: the full-width builds, then the runs on their
 # binaries, which start as soon as their build is done. Each tracking row of
-# the equalizer takes about 15 minutes of one core at LANES = 128, so the
-# three run side by side instead of in one job.
+# the equalizer takes about 10 CPU minutes at LANES = 128, so the three run
+# side by side instead of in one job.
 entries=(
   "build:l128 - $wide_share dv/cpr/tb build VARIANT=l128"
   "build:eq_l128 - $wide_share dv/eq/tb build VARIANT=l128"
