@@ -171,3 +171,113 @@ Test             Seeds   Figures
 ``offset_up``    1       ``snr_change_db`` at +100 MHz with phase noise
 ``offset_down``  2       ``snr_change_db`` at -100 MHz with phase noise
 ================ ======= =========================================================
+
+Polarization tracking
+---------------------
+
+The tracking tests run at ``LANES = 128``, the full-size build, because the
+tracker's step and the update period both scale with the lanes. At that size
+``U`` is 576 beats, so the taps change once every 73,728 symbols (1.2 us)
+while ``J`` takes a step on every beat. The tests are the three
+``LANES = 128`` rows of the ``perf`` list and share the binary of the
+full-width top-level test.
+
+The plant is the one above with these changes:
+
+=========================== ==========================================================
+Setting                     Value
+=========================== ==========================================================
+Signal                      16QAM at an Es/N0 of 18.4 dB
+Delay                       Differential group delay of 0.1 symbol, principal axes at
+                            0.5 rad
+Rotation                    The state of polarization turns at a constant rate, in
+                            radians per second on the Poincare sphere, about a
+                            Stokes axis drawn uniformly on the sphere from the
+                            test's seed. Its angle at the commit of the link setting
+                            is drawn from the seed as well.
+Side                        Ahead of the delay (transmitter side) or behind it
+                            (receiver side)
+=========================== ==========================================================
+
+Starting taps
+~~~~~~~~~~~~~
+
+The run starts from taps loaded by software, not from a blind acquisition.
+We train them on the static channel, with the rotation stopped at the state
+that the rotating run will have when the link setting is committed. The
+training runs the model's real path at ``LANES = 16``, which has the same
+33 taps, on its own plant (the test's seed plus 1000): 6,000 beats with the
+constant-modulus table, then 50,000 beats radius directed, both with an
+update period of 128 beats. Its taps, with its ``J`` folded into them, go to
+the load set, and a commit with ``INIT`` and ``ADAPT = 0`` takes them. The
+loops stay stopped for ``2 U`` beats.
+
+Then the link setting is committed and stays on for the rest of the run:
+
+================= ==============================
+Field             Value
+================= ==============================
+``ADAPT``         7
+``MU_H``          9
+``MU_J``          19 (12 + log2 ``LANES``)
+``MU_P``          12
+``RING_SHIFT``    9, radius-directed table
+``UPDATE_PERIOD`` ``U``
+================= ==============================
+
+Measurement
+~~~~~~~~~~~
+
+The plant starts early enough that its state reaches the drawn angle at the
+commit of the link setting. The loops get 256,000 symbols (2,000 beats,
+4.2 us) to settle after that commit, and the next 5,120,000 symbols (40,000
+beats, 83 us, 5,000 blocks) are measured. Over that window the state turns by
+4.2 rad at 50 krad/s and by 42 rad at 500 krad/s. The window is long on
+purpose. A receiver-side rotation that the taps do not follow loses little in
+the first microseconds and shows only as the angle grows.
+
+Every test makes two runs from reset with the same loaded taps, channel, data
+and noise. The static reference has the rate set to 0, and the second run
+rotates. The blocks are fitted as in `Output SNR`_. The SNR of a run is the
+mean noise power of its measured blocks over their mean signal power, that
+is ``-10 log10`` of the mean of ``10**(-SNR/10)``, so one bad block weighs
+more than in a mean of dB values. A mapping change is a block, from the
+first one after the commit of the link setting, whose fitted mapping or
+delay differs from that of the first.
+
+A test passes if all of these hold:
+
+* ``snr_loss_db``, the static run's SNR less the rotating run's, is at most
+  the target of its row.
+* ``mapping_changes`` of the rotating run is 0, so no polarization swap and
+  no slip of the delay happen over the run.
+* The static reference has no mapping change either. Otherwise the reference
+  itself is broken and the test fails.
+
+========================= ====== ========== ========== =================
+Test                      Seed   Side       Rate       ``snr_loss_db``
+========================= ====== ========== ========== =================
+``track_ahead_50k``       1      ahead      50 krad/s  at most 0.1 dB
+``track_ahead_500k``      2      ahead      500 krad/s at most 0.5 dB
+``track_behind_50k``      3      behind     50 krad/s  at most 0.3 dB
+========================= ====== ========== ========== =================
+
+Results
+~~~~~~~
+
+The figures below come from ``make -C dv/eq/tb test-perf VARIANTS=l128`` on
+the binary of ``make -C dv/eq/tb build VARIANT=l128``.
+
+========================= ============ ============== ================= =================== ====== ========
+Test                      Static (dB)  Rotating (dB)  ``snr_loss_db``   ``mapping_changes`` Result CPU (s)
+========================= ============ ============== ================= =================== ====== ========
+``track_ahead_50k`` 1     17.274       17.260         0.014             0                   pass   619
+``track_ahead_500k`` 2    17.289       5.098          12.191            2,499               fail   614
+``track_behind_50k`` 3    17.289       17.252         0.037             0                   pass   614
+========================= ============ ============== ================= =================== ====== ========
+
+The 500 krad/s row misses both criteria and is a known failure. Its static
+reference reached the same SNR as the others, so the loss comes from the
+rotation. Note that every static reference sits about 1.1 dB below the input
+SNR, and the targets are taken against the reference, not the input. A row runs 86,304 beats through the RTL and the model in lockstep,
+about 140 beats per CPU second, and took 33 minutes on a loaded machine.
