@@ -238,10 +238,10 @@ the first microseconds and shows only as the angle grows.
 
 Every test makes two runs from reset with the same loaded taps, channel, data
 and noise. The static reference has the rate set to 0, and the second run
-rotates. The blocks are fitted as in `Output SNR`_. The SNR of a run is the
-mean noise power of its measured blocks over their mean signal power, that
-is ``-10 log10`` of the mean of ``10**(-SNR/10)``, so one bad block weighs
-more than in a mean of dB values. A mapping change is a block, from the
+rotates. The blocks are fitted as in `Output SNR`_. The SNR of a run comes
+from the mean of its measured blocks' noise-to-signal ratios, that is
+``-10 log10`` of the mean of ``10**(-SNR/10)``, so one bad block weighs more
+than in a mean of dB values. A mapping change is a block, from the
 first one after the commit of the link setting, whose fitted mapping or
 delay differs from that of the first.
 
@@ -279,5 +279,6 @@ Test                      Static (dB)  Rotating (dB)  ``snr_loss_db``   ``mappin
 The 500 krad/s row misses both criteria and is a known failure. Its static
 reference reached the same SNR as the others, so the loss comes from the
 rotation. Note that every static reference sits about 1.1 dB below the input
-SNR, and the targets are taken against the reference, not the input. A row runs 86,304 beats through the RTL and the model in lockstep,
-about 140 beats per CPU second, and took 33 minutes on a loaded machine.
+SNR, and the targets are taken against the reference, not the input. A row
+runs 86,304 beats through the RTL and the model in lockstep, about 140 beats
+per CPU second, and took 33 minutes on a loaded machine.
