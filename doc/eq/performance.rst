@@ -278,7 +278,12 @@ Test                      Static (dB)  Rotating (dB)  ``snr_loss_db``   ``mappin
 
 The 500 krad/s row misses both criteria and is a known failure. Its static
 reference reached the same SNR as the others, so the loss comes from the
-rotation. Note that every static reference sits about 1.1 dB below the input
+rotation. The block trace of the rotating run (``make -C dv/eq/tb run
+VARIANT=l128 TEST=track_ahead_500k SEED=2 PLUSARGS=+VERBOSE``) shows the SNR
+falling from 17.0 dB at the commit of the link setting to 0 dB over about
+460 blocks. The fitted mapping then swaps and the SNR climbs back to 16 dB,
+and the pattern repeats about every 380 blocks. Half a turn of the rotation
+takes 377 blocks, so the output hardly follows the rotation at that rate. Note that every static reference sits about 1.1 dB below the input
 SNR, and the targets are taken against the reference, not the input. A row
 runs 86,304 beats through the RTL and the model in lockstep, about 140 beats
 per CPU second, and took 33 minutes on a loaded machine.
