@@ -286,4 +286,5 @@ and the pattern repeats about every 380 blocks. Half a turn of the rotation
 takes 377 blocks, so the output hardly follows the rotation at that rate. Note that every static reference sits about 1.1 dB below the input
 SNR, and the targets are taken against the reference, not the input. A row
 runs 86,304 beats through the RTL and the model in lockstep, about 140 beats
-per CPU second, and took 33 minutes on a loaded machine.
+per CPU second, and took 12 minutes on a lightly loaded machine and 33
+minutes on a heavily loaded one.
