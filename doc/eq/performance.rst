@@ -7,9 +7,10 @@ drives the plant's samples into the RTL, configures the block and reads its
 monitors over APB as software would, and fits the RTL's output symbols to the
 transmitted symbols. The model's real-arithmetic path runs on the same input
 samples beside the bit-true path and is fitted in the same way. Every
-measurement uses the ``LANES = 16`` build, which has ``TAPS_MAX = 33`` as at
-full size, so a beat carries 16 symbols per polarization and ``U`` is 128
-beats. The tests belong to the ``perf`` list of the equalizer's top-level tests
+measurement apart from polarization tracking uses the ``LANES = 16`` build,
+which has ``TAPS_MAX = 33`` as at full size, so a beat carries 16 symbols per
+polarization and ``U`` is 128 beats. The tracking tests run at
+``LANES = 128``. The tests belong to the ``perf`` list of the equalizer's top-level tests
 (``dv/eq/tests/cases/perf_tests.txt``).
 
 Each test prints one line per figure, ``INFO perf <test> <quantity> <value>
