@@ -21,7 +21,7 @@ params_no_tracker := HAS_TRACKER=0
 # and every generate branch that depends on the build options is still read.
 ELAB_LANES ?= 16
 
-.PHONY: all ci lint elab test coverage synth synth-flat synth-lane formal mutants pnr gate clean \
+.PHONY: all ci lint elab test coverage synth synth-cpr synth-eq synth-flat synth-lane formal mutants pnr gate clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(FORMAL_PROOFS)) \
 	$(addprefix lint-eq-,$(EQ_LANES)) $(addprefix elab-eq-,$(EQ_LANES))
 
@@ -98,8 +98,21 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 # Build options of the full-size run, such as HAS_ML=0
 SYNTH_PARAMS ?=
 
+# Both blocks run even when the first fails
 synth:
+	@status=0; \
+	$(MAKE) synth-cpr || status=1; \
+	$(MAKE) synth-eq || status=1; \
+	exit $$status
+
+synth-cpr:
 	scripts/synth.sh $(BUILD_DIR)/synth $(SYNTH_PARAMS)
+
+# The equalizer's jobs in syn/synth_eq_jobs.txt; SYNTH_EQ_JOBS picks some of them
+SYNTH_EQ_JOBS ?=
+
+synth-eq:
+	scripts/synth_eq.sh $(BUILD_DIR)/synth_eq $(SYNTH_EQ_JOBS)
 
 synth-flat:
 	scripts/synth_flat.sh $(BUILD_DIR)/synth_flat

@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
-# Hierarchical synthesis and slow-corner timing of lth_cpr at full size (ASAP7, 480 MHz)
+# Hierarchical synthesis and slow-corner timing at 480 MHz on ASAP7, by default of lth_cpr at full size
+# SYNTH_TOP and SYNTH_FILE_LIST pick another top, whose parameters are then given in full
 set -euo pipefail
 
 # One module's synthesis, run by xargs below
 if [ "${1:-}" = --module ]; then
   work=$SYNTH_OUT/modules/$2
-  if [ -s "$work/netlist.v" ] && [ "$(cat "$work/digest" 2>/dev/null)" = "$3" ]; then
+  stored=$(cat "$work/digest" 2>/dev/null || true)
+  if [ -s "$work/netlist.v" ] && { [ "$stored" = "$3" ] || [ "$stored" = "$3-speed" ]; }; then
     echo "synth: $2 unchanged, netlist reused"
     exit 0
   fi
@@ -24,7 +26,13 @@ fi
 
 out=$(realpath -m "${1:-build/synth}")
 shift || true
-params=(LANES=128 "$@")
+top=${SYNTH_TOP:-lth_cpr}
+file_list=${SYNTH_FILE_LIST:-rtl/cpr/lth_cpr.f}
+if [ -n "${SYNTH_TOP:-}" ]; then
+  params=("$@")
+else
+  params=(LANES=128 "$@")
+fi
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 jobs=${SYNTH_JOBS:-2}
 
@@ -39,7 +47,7 @@ summary=$out/summary.txt
 started=$(date +%s)
 
 # Libraries and cells the flow uses for the platform
-printf 'export PLATFORM = asap7\nexport DESIGN_NAME = lth_cpr\nexport CORNER = WC\n' >"$out/config.mk"
+printf 'export PLATFORM = asap7\nexport DESIGN_NAME = %s\nexport CORNER = WC\n' "$top" >"$out/config.mk"
 flow() {
   make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$out/config.mk" WORK_HOME="$out" "print-$1" \
     </dev/null 2>/dev/null | sed -n "s/^$1: //p"
@@ -61,11 +69,14 @@ SYNTH_LOAD=$(flow ABC_LOAD_IN_FF)
 
 # Elaboration with every instance kept as a module, then one module per
 # distinct body
-overrides=$(printf -- '-G %s ' "${params[@]}")
+overrides=""
+if [ ${#params[@]} -gt 0 ]; then
+  overrides=$(printf -- '-G %s ' "${params[@]}")
+fi
 if ! /usr/bin/time -v -o "$out/elab.time" yosys -q -l "$out/elab.log" -p "
-    read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top lth_cpr $overrides \
-      -f rtl/cpr/lth_cpr.f;
-    hierarchy -check -top lth_cpr;
+    read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top $top $overrides \
+      -f $file_list;
+    hierarchy -check -top $top;
     write_rtlil $out/elab.il" >/dev/null 2>&1; then
   echo "synth: elaboration FAILED, see $out/elab.log" >&2
   exit 1
@@ -80,8 +91,8 @@ rm -f "$out/elab.il"
 script_digest=$(sha1sum scripts/synth_module.tcl | cut -c1-16)
 sort -t$'\t' -k5,5nr "$out/modules.tsv" |
   awk -F'\t' -v s="$script_digest" '{printf "%s\t%s-%s\n", $1, $6, s}' >"$out/order.txt"
-head -n 2 "$out/order.txt" | tr '\t\n' '\0\0' | xargs -0 -n 2 nice -n 10 "$0" --module
-tail -n +3 "$out/order.txt" | tr '\t\n' '\0\0' | xargs -0 -n 2 -P "$jobs" nice -n 10 "$0" --module
+head -n 2 "$out/order.txt" | tr '\t\n' '\0\0' | xargs -0 -r -n 2 nice -n 10 "$0" --module
+tail -n +3 "$out/order.txt" | tr '\t\n' '\0\0' | xargs -0 -r -n 2 -P "$jobs" nice -n 10 "$0" --module
 
 # Timing from the leaves up, each module with its children's models. A
 # module that misses timing is mapped again with the flow's speed script.
@@ -94,6 +105,12 @@ time_module() {
       SYNTH_MODEL=$work/model.lib /usr/bin/time -v -o "$work/sta.time" sta -no_init -exit scripts/synth_module_sta.tcl \
       </dev/null >"$work/sta.log" 2>&1; then
     cells=$(grep -o '"num_cells": *[0-9]*' "$work/netlist.v.json" | head -n 1 | grep -o '[0-9]*$' || true)
+    buffers=$(awk '/^fanout buffers/ {print $3}' "$work/sta.log")
+    if [[ "$cells" =~ ^[0-9]+$ && "$buffers" =~ ^[0-9]+$ ]]; then
+      cells=$((cells + buffers))
+    else
+      cells=""
+    fi
     slack=$(awk '/^worst slack max/ {print $NF}' "$work/sta.log")
     tns=$(awk '/^tns max/ {print $NF}' "$work/sta.log")
   fi
@@ -117,7 +134,10 @@ while IFS=$'\t' read -r module instances children path lines digest; do
   fi
   time_module
   mapping=default
-  if [[ "$slack" == -* ]]; then
+  if [[ "$(cat "$work/digest" 2>/dev/null)" == *-speed ]]; then
+    mapping=speed
+  elif [[ "$slack" == -* ]]; then
+    cp "$work/sta.log" "$out/modules/$module.default_sta.log"
     SYNTH_ABC_SCRIPT=$speed_script nice -n 10 "$0" --module "$module" "$digest-speed" </dev/null
     mapping=speed
     time_module
@@ -142,7 +162,7 @@ done <"$out/modules.tsv"
 
 {
   printf "\nparameters %s\n" "${params[*]}"
-  printf "full-size cells %d, top worst slack %s ps\n" "$total" "$(awk '$1 == "lth_cpr" {print $5}' "$summary")"
+  printf "cells of the whole design %d, top worst slack %s ps\n" "$total" "$(awk -v t="$top" '$1 == t {print $5}' "$summary")"
   printf "wall time %d s, peak memory of one tool run %d MB\n" $(($(date +%s) - started)) $((peak_kb / 1024))
 } >>"$summary"
 cat "$summary"

@@ -6,7 +6,7 @@ out=$(realpath -m "${1:-build/synth_flat}")
 shift || true
 repo=$(pwd)
 selected=("$@")
-jobs_file=${SYNTH_JOBS:-syn/synth_jobs.txt}
+jobs_file=${SYNTH_JOBS_FILE:-syn/synth_jobs.txt}
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 
 # Yosys's abc stalls on a dumb terminal or a long temporary path

@@ -24,11 +24,13 @@ hierarchy -check -top $module
 setattr -unset init
 synth -top $module -run :fine -noabc -booth
 
-# Cells
+# Cells. Carry chains take the Kogge-Stone map that the flow's own synthesis
+# uses, because the default ripple map puts every product's final add past the
+# clock period.
 opt -fast -full
 memory_map
 opt -full
-techmap
+techmap -map +/techmap.v -map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 opt -fast
 yosys rename -wire
 techmap -map $::env(SYNTH_LATCH_MAP)
