@@ -19,7 +19,7 @@ row = "{:<20} {:<34} {:>5} {:>10} {:>9}  {}"
 print(row.format("job", "unit", "count", "cells", "slack_ps", "what"))
 failed = False
 for job in ran:
-    _, top, params, what = described[job]
+    _, top, _, what = described[job]
     work = os.path.join(folder, job)
     modules = {}
     timed = {}
@@ -39,7 +39,7 @@ for job in ran:
                 if len(fields) >= 7 and fields[0] in modules:
                     timed[fields[0]] = (fields[2], fields[4])
     except (OSError, ValueError):
-        print(row.format(job, top, 1, "FAILED", "-", f"{what} ({params})"))
+        print(row.format(job, top, 1, "FAILED", "-", what))
         failed = True
         continue
 
@@ -61,14 +61,26 @@ for job in ran:
     top_name = next(name for name, (_, path) in modules.items() if path == top)
     cells, worst = subtree(top_name)
     if cells is None:
-        print(row.format(job, top, 1, "FAILED", "-", f"{what} ({params})"))
+        print(row.format(job, top, 1, "FAILED", "-", what))
         failed = True
         continue
-    print(row.format(job, top, 1, cells, f"{worst:.1f}", f"{what} ({params})"))
+    print(row.format(job, top, 1, cells, f"{worst:.1f}", what))
     failed = failed or worst < 0
     for child, count in sorted(modules[top_name][0].items(), key=lambda item: modules[item[0]][1]):
         child_cells, child_slack = subtree(child)
         unit = modules[child][1].split(".", 1)[1]
         print(row.format("", unit, count, child_cells, f"{child_slack:.1f}", ""))
+
+    # Named paths, in the module that holds their flops
+    for name in modules:
+        try:
+            with open(os.path.join(work, "modules", name, "sta.log")) as handle:
+                for line in handle:
+                    if line.startswith("named path "):
+                        fields = line.split()
+                        print(row.format("", f"{modules[name][1]}", "", "path", fields[3],
+                                         f"worst path into {fields[2]}, {' '.join(fields[4:])}"))
+        except OSError:
+            pass
 
 sys.exit(1 if failed else 0)
