@@ -1,6 +1,10 @@
+#include <algorithm>
+#include <array>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <memory>
+#include <random>
 #include <vector>
 
 #include "lth_eq_model.h"
@@ -184,5 +188,165 @@ void lth_eq_ring(int kind, int modulation, double scale, int ring_shift, const s
   const auto table = kind == 0 ? lth_eq::ring_cma(modulation, scale, ring_shift)
                                : lth_eq::ring_rd(modulation, scale, ring_shift);
   for (int i = 0; i < lth_eq::kRingEntries; ++i) *int_at(ring, i) = table[static_cast<size_t>(i)];
+}
+
+// Acquisition channel: a random state of polarization ahead of the delay, uniform over all
+// rotations, and random principal axes, drawn from the seed. The outputs are scalars because
+// real open arrays written here did not read back in the testbench.
+void lth_eq_perf_acq_plant_init(int lanes, int modulation, int seed, double dgd, double esn0_db, double scale,
+                                double* sop_angle, double* sop_axis_1, double* sop_axis_2, double* sop_axis_3,
+                                double* pmd_angle) {
+  std::mt19937_64 draw(static_cast<uint64_t>(seed) * 0x9E3779B97F4A7C15ull + 0x5EEDull);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+
+  // A unit quaternion of four normal draws is uniform over SU(2)
+  double q[4];
+  double norm = 0.0;
+  for (double& v : q) {
+    v = normal(draw);
+    norm += v * v;
+  }
+  norm = std::sqrt(norm);
+  for (double& v : q) v /= norm;
+  const double axis_norm = std::max(std::sqrt(q[1] * q[1] + q[2] * q[2] + q[3] * q[3]), 1e-12);
+
+  lth_eq::PlantConfig c;
+  c.lanes = lanes;
+  c.modulation = modulation;
+  c.seed = static_cast<uint64_t>(seed);
+  c.dgd = dgd;
+  c.sop_start = 2.0 * std::acos(std::min(1.0, std::max(-1.0, q[0])));
+  for (int i = 0; i < 3; ++i) c.sop_axis[i] = q[i + 1] / axis_norm;
+  c.pmd_angle = std::acos(-1.0) * uniform(draw);
+  c.noise = esn0_db < 99.0;
+  c.esn0_db = esn0_db;
+  c.scale = scale;
+  plant = std::make_unique<lth_eq::Plant>(c);
+  meter = std::make_unique<lth_eq::SnrMeter>();
+  plant_lanes = lanes;
+
+  *sop_angle = c.sop_start;
+  *sop_axis_1 = c.sop_axis[0];
+  *sop_axis_2 = c.sop_axis[1];
+  *sop_axis_3 = c.sop_axis[2];
+  *pmd_angle = c.pmd_angle;
+}
+
+// The next complete block's fit, SNRs in dB. Returns 0 when no block is ready.
+int lth_eq_perf_acq_snr_block(double* snr_db, double* snr_x_db, double* snr_y_db, int* delay, int* swapped) {
+  if (!meter) return 0;
+  const lth_eq::SnrResult r = meter->next_block();
+  if (!r.valid) return 0;
+  *snr_db = r.snr_db;
+  *snr_x_db = r.snr_pol_db[0];
+  *snr_y_db = r.snr_pol_db[1];
+  *delay = r.delay;
+  *swapped = r.swapped ? 1 : 0;
+  return 1;
+}
+}
+
+// Target measurements: a drawn static channel with its own carrier, and block
+// fits of the RTL's output and of the model's real path
+namespace {
+
+std::unique_ptr<lth_eq::Carrier> perf_carrier;
+std::unique_ptr<lth_eq::BlockMeter> perf_meter[2];
+double perf_scale = 1.0;
+bool perf_carrier_on = false;
+long long perf_seen_beats = 0;
+std::array<double, 5> perf_channel{};
+
+}  // namespace
+
+extern "C" {
+
+void lth_eq_perf_plant_init(int lanes, int modulation, int seed, double dgd, double esn0_db, double scale,
+                            double freq_offset, double linewidth) {
+  lth_eq::PlantConfig c;
+  c.lanes = lanes;
+  c.modulation = modulation;
+  c.seed = static_cast<uint64_t>(seed);
+  c.dgd = dgd;
+  c.noise = esn0_db < 99.0;
+  c.esn0_db = esn0_db;
+  c.scale = scale;
+  lth_eq::random_static_channel(c.seed, c);
+  plant = std::make_unique<lth_eq::Plant>(c);
+  meter = std::make_unique<lth_eq::SnrMeter>();
+  plant_lanes = lanes;
+  perf_carrier = std::make_unique<lth_eq::Carrier>(c.seed, freq_offset, linewidth);
+  perf_carrier_on = freq_offset != 0.0 || linewidth > 0.0;
+  perf_scale = scale;
+  for (auto& m : perf_meter) m = std::make_unique<lth_eq::BlockMeter>();
+  perf_seen_beats = get().state().beats;
+  perf_channel = {c.sop_start, c.sop_axis[0], c.sop_axis[1], c.sop_axis[2], c.pmd_angle};
+}
+
+// index 0 the angle of the state of polarization, 1 to 3 its Stokes axis, 4 the principal axis angle
+double lth_eq_perf_channel(int index) {
+  return index >= 0 && index < 5 ? perf_channel[static_cast<size_t>(index)] : 0.0;
+}
+
+void lth_eq_perf_plant_beat(const svOpenArrayHandle smp) {
+  if (!plant || !perf_carrier) {
+    std::fprintf(stderr, "lth_eq_perf_plant_beat: no plant\n");
+    std::abort();
+  }
+  need(smp, 8 * plant_lanes, "sample array");
+  std::vector<lth_eq::Ci> out[lth_eq::kPols];
+  plant->beat(out);
+  if (perf_carrier_on) {
+    const std::vector<lth_eq::cplx> analog[lth_eq::kPols] = {plant->analog(0), plant->analog(1)};
+    perf_carrier->apply(analog, perf_scale, out);
+  }
+  const std::vector<lth_eq::cplx> sent[lth_eq::kPols] = {plant->sent(0), plant->sent(1)};
+  for (auto& m : perf_meter) m->sent(sent);
+  for (int p = 0; p < lth_eq::kPols; ++p)
+    for (int i = 0; i < 2 * plant_lanes; ++i) {
+      *int_at(smp, (p * 2 * plant_lanes + i) * 2) = static_cast<int>(out[p][i].re);
+      *int_at(smp, (p * 2 * plant_lanes + i) * 2 + 1) = static_cast<int>(out[p][i].im);
+    }
+}
+
+// Output symbols of the RTL in beat order, layout of lth_eq_model_push
+void lth_eq_perf_received(const svOpenArrayHandle sym) {
+  if (!perf_meter[0]) return;
+  need(sym, 4 * plant_lanes, "symbol array");
+  std::vector<lth_eq::cplx> rx[lth_eq::kPols];
+  for (int p = 0; p < lth_eq::kPols; ++p)
+    for (int l = 0; l < plant_lanes; ++l)
+      rx[p].emplace_back(*int_at(sym, (p * plant_lanes + l) * 2), *int_at(sym, (p * plant_lanes + l) * 2 + 1));
+  perf_meter[0]->received(rx);
+}
+
+// The real path's symbols of a newly pushed beat; a call must follow every push
+void lth_eq_perf_take_real() {
+  const long long beats = get().state().beats;
+  if (beats < perf_seen_beats) perf_seen_beats = beats;  // model restarted by reset
+  if (beats == perf_seen_beats) return;
+  if (beats != perf_seen_beats + 1) {
+    std::fprintf(stderr, "lth_eq_perf_take_real: %lld beats pushed since the last call\n", beats - perf_seen_beats);
+    std::abort();
+  }
+  perf_seen_beats = beats;
+  if (perf_meter[1]) perf_meter[1]->received(last.sym_real);
+}
+
+// path 0 the RTL's output, 1 the real path. Returns 0 when no block is ready.
+int lth_eq_perf_block(int path, double* snr_db, double* rel_phase) {
+  if (path < 0 || path > 1 || !perf_meter[path]) return 0;
+  const lth_eq::BlockFit r = perf_meter[path]->next_block();
+  if (!r.valid) return 0;
+  *snr_db = r.snr_db;
+  *rel_phase = lth_eq::quarter_turn_phase(r.gain[0], r.gain[1]);
+  return 1;
+}
+
+void lth_eq_perf_matched_filter(int taps, double gain, const svOpenArrayHandle tap) {
+  need(tap, taps, "tap array");
+  const std::vector<lth_eq::i64> v = lth_eq::matched_filter_taps(taps, gain);
+  for (int t = 0; t < taps; ++t) *int_at(tap, t) = static_cast<int>(v[static_cast<size_t>(t)]);
 }
 }
