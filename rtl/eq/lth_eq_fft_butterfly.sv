@@ -41,19 +41,27 @@ module lth_eq_fft_butterfly
   localparam wide_t FFT_MIN = -WIDE_W'(1 << (FFT_W - 1));
 
   function automatic wide_t round_shift(wide_t value, int shift);
+    wide_t result;
+
     if (shift == 0) begin
-      return value;
+      result = value;
+    end else begin
+      result = (value + (wide_t'(1) <<< (shift - 1))) >>> shift;
     end
-    return (value + (wide_t'(1) <<< (shift - 1))) >>> shift;
+    return result;
   endfunction
 
   function automatic logic signed [FFT_W-1:0] saturate(wide_t value);
+    logic signed [FFT_W-1:0] result;
+
     if (value > FFT_MAX) begin
-      return FFT_MAX[FFT_W-1:0];
+      result = FFT_MAX[FFT_W-1:0];
     end else if (value < FFT_MIN) begin
-      return FFT_MIN[FFT_W-1:0];
+      result = FFT_MIN[FFT_W-1:0];
+    end else begin
+      result = value[FFT_W-1:0];
     end
-    return value[FFT_W-1:0];
+    return result;
   endfunction
 
   function automatic lth_eq_cplx_t round_saturate(wide_cplx_t value, int shift);

@@ -177,12 +177,16 @@ module lth_eq_filter_bin
   localparam logic signed [ROUNDED_W-1:0] OUT_MIN = -ROUNDED_W'(1 << (FFT_W - 1));
 
   function automatic logic signed [FFT_W-1:0] saturate(logic signed [ROUNDED_W-1:0] value);
+    logic signed [FFT_W-1:0] result;
+
     if (value > OUT_MAX) begin
-      return OUT_MAX[FFT_W-1:0];
+      result = OUT_MAX[FFT_W-1:0];
     end else if (value < OUT_MIN) begin
-      return OUT_MIN[FFT_W-1:0];
+      result = OUT_MIN[FFT_W-1:0];
+    end else begin
+      result = value[FFT_W-1:0];
     end
-    return value[FFT_W-1:0];
+    return result;
   endfunction
 
   always_ff @(posedge clk) begin

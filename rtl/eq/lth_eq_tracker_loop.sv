@@ -126,25 +126,31 @@ module lth_eq_tracker_loop
     logic signed [GRAD_W-1:0] below;
     logic signed [GRAD_W-1:0] floor;
     logic half;
+    logic signed [RATE_W-1:0] result;
     below = value >>> (shift - 1'b1);
     half  = (shift != '0) && below[0];
     floor = value >>> shift;
     if (floor >= GRAD_W'(RATE_MAX)) begin
-      return RATE_MAX;
+      result = RATE_MAX;
     end else if (floor < GRAD_W'(RATE_MIN)) begin
-      return RATE_MIN;
+      result = RATE_MIN;
+    end else begin
+      result = RATE_W'(floor) + $signed(RATE_W'(half));
     end
-    return RATE_W'(floor) + $signed(RATE_W'(half));
+    return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic signed [J_W-1:0] step_clamp(logic signed [STEP_SUM_W-1:0] sum);
+    logic signed [J_W-1:0] result;
     if (sum > STEP_SUM_W'(J_MAX)) begin
-      return J_MAX;
+      result = J_MAX;
     end else if (sum < STEP_SUM_W'(J_MIN)) begin
-      return J_MIN;
+      result = J_MIN;
+    end else begin
+      result = J_W'(sum);
     end
-    return J_W'(sum);
+    return result;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */  // read only by the bound checker
