@@ -83,8 +83,10 @@ as unwaived.
 Results
 -------
 
-The committed table was run in full on this revision's RTL with the
-equalizer's line of ``make mutants``, three rows at a time
+The committed table was run in full with the equalizer's line of
+``make mutants`` on the RTL as it stood before the filter bins registered
+their inputs and the clamp functions were rewritten to assign a result
+(rows m04, m05, m07 to m09 and m19 to m22 sit in those files), three rows at a time
 (``MUTANTS_JOBS=3``, ``MUTANTS_BUILD_JOBS=1``). The machine has 8 cores and
 was shared, with a load average of 17 to 20 throughout. The share took 1,781 s
 of wall time, the 113 s of its waiver proof included, and its rows and
@@ -113,8 +115,8 @@ Row Unit    Line                            Class    Fault                      
 m01 ingress ``lth_eq_ingress.sv:42``        control  reset value of ``valid_s1`` ``1'b0`` to ``1'b1``       killed           77      ``a_block_cycle``
 m02 ingress ``lth_eq_ingress.sv:47``        datapath ``history_s1`` set to ``1'b0`` instead of ``1'b1``     killed           65      block compare, then ``a_block``
 m03 ingress ``lth_eq_ingress.sv:73``        control  ``&`` to ``|`` in the mark                             killed           63      mark compare, then ``a_mark``
-m04 fft     ``lth_eq_fft_butterfly.sv:130`` datapath ``width - 1`` to ``width + 1`` in the offset           killed           90      ``a_column_arithmetic``, column 2
-m05 fft     ``lth_eq_fft_butterfly.sv:203`` datapath ``>>>`` to ``>>`` in the forward rounding              killed           102     ``a_column_arithmetic``, column 0
+m04 fft     ``lth_eq_fft_butterfly.sv:138`` datapath ``width - 1`` to ``width + 1`` in the offset           killed           90      ``a_column_arithmetic``, column 2
+m05 fft     ``lth_eq_fft_butterfly.sv:211`` datapath ``>>>`` to ``>>`` in the forward rounding              killed           102     ``a_column_arithmetic``, column 0
 m06 fft     ``lth_eq_fft_column.sv:46``     control  ``&`` to ``|`` in the mark pipeline                    killed           110     ``a_mark_with_valid``
 m07 filter  ``lth_eq_filter.sv:66``         datapath ``&`` to ``|`` in the swap arming                      killed           107     ``a_one_swap_armed``
 m08 filter  ``lth_eq_filter.sv:84``         control  reset value of ``armed_q`` to ``1'b1``                 killed           97      ``a_exchange_for_armed_beat``
@@ -129,9 +131,9 @@ m16 tracker ``lth_eq_tracker_lane.sv:134``  datapath ``+`` to ``-`` in the rotat
 m17 tracker ``lth_eq_tracker_lane.sv:163``  datapath ``sym_im[1]`` to ``[1+1]``                             killed           135     ``out_sym`` in ``no_adapt``
 m18 tracker ``lth_eq_tracker_lane.sv:187``  datapath ``-`` to ``+`` in the cross term                       killed           166     ``MON_XCORR`` in ``no_adapt``
 m19 tracker ``lth_eq_tracker_loop.sv:94``   datapath ``(J_W + 1)'`` to ``(J_W - 1)'``                       killed           166     ``a_j_takes_step``
-m20 tracker ``lth_eq_tracker_loop.sv:166``  control  ``beat_valid[0]`` to ``[0+1]`` in the queue pop        killed           159     ``a_pop_per_beat``
-m21 tracker ``lth_eq_tracker_loop.sv:187``  control  ``+`` to ``-`` in the queue write pointer              killed           133     ``a_step_reaches_beat``
-m22 tracker ``lth_eq_tracker_loop.sv:394``  datapath unary ``-`` to ``+`` in the norm update                killed           135     ``J`` readback in ``adapt_gaps``
+m20 tracker ``lth_eq_tracker_loop.sv:172``  control  ``beat_valid[0]`` to ``[0+1]`` in the queue pop        killed           159     ``a_pop_per_beat``
+m21 tracker ``lth_eq_tracker_loop.sv:193``  control  ``+`` to ``-`` in the queue write pointer              killed           133     ``a_step_reaches_beat``
+m22 tracker ``lth_eq_tracker_loop.sv:400``  datapath unary ``-`` to ``+`` in the norm update                killed           135     ``J`` readback in ``adapt_gaps``
 m23 adapt   ``lth_eq_adapt.sv:228``         control  reset value of ``valid_s1`` to ``1'b1``                killed           168     tap readback
 m24 adapt   ``lth_eq_adapt_dft.sv:67``      control  ``clamped`` preset ``1'b1`` to ``1'b0``                killed           173     tap clamp pulse
 m25 adapt   ``lth_eq_adapt_dft.sv:201``     control  reset value of ``run_d3`` to ``1'b1``                  killed           193     bank write after reset
