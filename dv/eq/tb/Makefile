@@ -81,12 +81,13 @@ run: $(SIM)
 	$(SIM) +verilator+rand+reset+2 +verilator+seed+$(SEED) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS)
 
 # One line per test in the case list: variant, test, seed. VARIANTS picks some
-# variants of the list, separated by commas, and TESTS an extended regular
-# expression that a test's name must match. With PREBUILT=1 the binaries must
+# variants of the list, separated by commas, and TESTS and SEEDS extended
+# regular expressions that a test's name and its seed must match. With PREBUILT=1 the binaries must
 # already be up to date, as when the test runner has built them, and a stale
 # or missing one fails its tests instead of being compiled again.
 VARIANTS ?=
 TESTS ?=
+SEEDS ?=
 SUITE ?= eq_top
 comma := ,
 VARIANT_LIST = $(subst $(comma), ,$(VARIANTS))
@@ -113,6 +114,7 @@ test:
 	grep -v '^\s*#' $(CASES) | awk 'NF' | while read v t s; do \
 		case " $$variants " in *" $$v "*) ;; *) continue;; esac; \
 		if [ -n '$(TESTS)' ] && ! echo "$$t" | grep -Eq -- '$(TESTS)'; then continue; fi; \
+		if [ -n '$(SEEDS)' ] && ! echo "$$s" | grep -Eq -- '$(SEEDS)'; then continue; fi; \
 		log=$(LOG_DIR)/$$v.$$t.$$s.log; \
 		case " $$failed_builds " in *" $$v "*) echo "TEST $$t seed $$s: FAIL (build $$v)" > $$log; \
 			echo "$$v $$t $$s FAIL build"; continue;; esac; \
