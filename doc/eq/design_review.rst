@@ -9,9 +9,10 @@ E7, both about rules the specification left open. The table keeps each
 failing case, its severity, the fix, and the test or run that covers it.
 
 Tests named ``top:<name>`` are top-level tests in ``dv/eq/tb`` and
-``perf:<name>`` are the target measurements beside them. Unit tests are named
-by their folder in ``dv/eq/unit`` and the test inside it. A check marked
-``planned`` does not exist yet, and its name is filled in when it does.
+``perf:<name>`` are the target measurements beside them, whose figures are in
+the performance document. Unit tests are named by their folder in
+``dv/eq/unit`` and the test inside it. A check marked ``planned`` does not
+exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -32,8 +33,11 @@ by their folder in ``dv/eq/unit`` and the test inside it. A check marked
      - The engine accumulates the gradient on every beat over a group of
        lanes. The tracking targets say where the rotation sits: ahead of a
        0.1-symbol delay at 50 and 500 krad/s, and behind it at 50 krad/s.
-     - planned: ``perf:track_ahead_50k``, ``perf:track_ahead_500k`` and
-       ``perf:track_behind_50k``, all at ``LANES = 128``
+     - ``perf:track_ahead_50k`` (0.014 dB below the static reference, no
+       mapping change) and ``perf:track_behind_50k`` (0.037 dB), both at
+       ``LANES = 128`` from taps loaded for the channel. ``perf:track_ahead_500k``
+       fails and is a known failure: the output does not follow the rotation
+       at 500 krad/s
    * - E2
      - The update of ``J`` did not fit one clock. The add, four squares,
        ``3 - p``, a multiply and the rounding all sat on the path from one
@@ -43,10 +47,11 @@ by their folder in ``dv/eq/unit`` and the test inside it. A check marked
        delayed part of the loop and pass through the queue, so the ``J``
        register needs one add a beat. With ``gamma = 1/32`` the loop is
        stable at ``D_J = 16``.
-     - planned: synthesis of ``lth_eq_pol_tracker``, the ``tracker`` unit
-       test ``norm_long_run`` (the norm over a long run with the largest
-       ``MU_J``), and a proof ``loop_queue`` that the queued step of beat k
-       reaches beat k + ``D_J``
+     - the ``tracker`` unit test ``norm_long_run`` (200,000 beats at the
+       largest step of the operating range at every ``LANES`` of the unit's
+       list, within the specification's bound), the proof ``loop_queue``
+       (the queued step of beat k reaches beat k + ``D_J``, unbounded), and
+       the ``tracker_8`` job of ``make synth-eq``
    * - E3
      - Taps indexed from zero moved the centre of the filter with
        ``NTAPS``. With 31 taps the identity fell on odd samples, half a
@@ -61,9 +66,11 @@ by their folder in ``dv/eq/unit`` and the test inside it. A check marked
        radius-directed updates, then narrowed in ``NTAPS``, bit-true at
        ``LANES`` 8 and 16), ``top:identity`` (every output symbol checked
        against the even input sample it passes, at ``LANES`` 8 and 16, and
-       in the model self-test at every ``LANES``); planned:
-       ``perf:acquisition`` and the SNR of the narrowed filter against the
-       static target
+       in the model self-test at every ``LANES``), ``perf:acquisition_16qam``
+       and ``perf:acquisition_64qam`` (20 channels, each within 0.5 dB of its
+       converged SNR by update 77 at the latest), and ``perf:narrow_16qam``
+       (0.31 dB after narrowing to 17 taps). ``perf:narrow_64qam`` misses the
+       static target (1.43 dB) and is a known failure
    * - E4
      - The blind errors do not see the relative phase of the two outputs, so
        ``J`` drifts along ``diag(e^{j psi}, e^{-j psi})``. When the relative
@@ -73,8 +80,9 @@ by their folder in ``dv/eq/unit`` and the test inside it. A check marked
        of the two outputs, adds ``j * delta * (a, b)`` to the queued step.
        It is a sign loop with a step of ``2**-MU_P`` radian, so it needs no
        arctangent.
-     - planned: ``perf:relative_phase``, and later a chain test with the
-       phase recovery
+     - ``perf:static_16qam`` and ``perf:static_64qam`` on two channels
+       each (relative phase 0.0035 to 0.0082 rad rms against 0.01 rad);
+       planned: a chain test with the phase recovery in joint mode
    * - E5
      - The previous-beat register was not reset. Starting from X, the first
        step makes ``J`` unknown for good, and after a reset in mid-traffic
