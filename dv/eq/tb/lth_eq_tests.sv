@@ -608,7 +608,9 @@ class lth_eq_tests;
     $display("INFO commits taken by beats %p", commit_beats);
   endtask
 
-  // Ring table and NTAPS changed mid-run while beats flow
+  // Ring table and NTAPS changed mid-run while beats flow. The 64QAM tables
+  // keep RING_SHIFT 9, which clips the corner ring that the target tests reach
+  // with 10. The outputs are only compared bit for bit here, so that is harmless.
   task automatic test_ring_ntaps();
     cfg_t c;
     int taken;
