@@ -35,16 +35,8 @@ int* int_at(const svOpenArrayHandle h, int i) { return static_cast<int*>(svGetAr
 
 double* real_at(const svOpenArrayHandle h, int i) { return static_cast<double*>(svGetArrElemPtr1(h, i)); }
 
-}  // namespace
-
-extern "C" {
-
-void lth_eq_model_init(int lanes) {
-  model = std::make_unique<lth_eq::Model>(lanes);
-}
-
-// words: ADAPT, STEP, NTAPS, PERIOD, MONITOR, XCORR_THR, RING[0..63] as register images
-void lth_eq_model_commit(const svOpenArrayHandle words, int init) {
+// Configuration from its register images
+lth_eq::Config config_of(const svOpenArrayHandle words) {
   need(words, 70, "configuration");
   lth_eq::Config c;
   const int adapt = *int_at(words, 0);
@@ -61,8 +53,19 @@ void lth_eq_model_commit(const svOpenArrayHandle words, int init) {
   c.mon_block = *int_at(words, 4) & 0xF;
   c.xcorr_thr = static_cast<uint32_t>(*int_at(words, 5));
   for (int i = 0; i < lth_eq::kRingEntries; ++i) c.ring[static_cast<size_t>(i)] = *int_at(words, 6 + i) & 0xFFFFF;
-  get().commit(c, init != 0);
+  return c;
 }
+
+}  // namespace
+
+extern "C" {
+
+void lth_eq_model_init(int lanes) {
+  model = std::make_unique<lth_eq::Model>(lanes);
+}
+
+// words: ADAPT, STEP, NTAPS, PERIOD, MONITOR, XCORR_THR, RING[0..63] as register images
+void lth_eq_model_commit(const svOpenArrayHandle words, int init) { get().commit(config_of(words), init != 0); }
 
 // smp[((p * 2 * LANES) + i) * 2 + 0] = re, + 1 = im; sym likewise with LANES a polarization
 void lth_eq_model_push(const svOpenArrayHandle smp, const svOpenArrayHandle sym) {
@@ -355,26 +358,6 @@ void lth_eq_perf_matched_filter(int taps, double gain, const svOpenArrayHandle t
 
 namespace {
 
-lth_eq::Config perf_track_config(const svOpenArrayHandle words) {
-  need(words, 70, "configuration");
-  lth_eq::Config c;
-  const int adapt = *int_at(words, 0);
-  const int step = *int_at(words, 1);
-  c.adapt_h = adapt & 1;
-  c.adapt_j = (adapt >> 1) & 1;
-  c.phase_en = (adapt >> 2) & 1;
-  c.mu_h = step & 0x3F;
-  c.mu_j = (step >> 8) & 0x3F;
-  c.mu_p = (step >> 16) & 0x1F;
-  c.ring_shift = (step >> 24) & 0xF;
-  c.ntaps = *int_at(words, 2) & 0x3F;
-  c.period = *int_at(words, 3) & 0xFFFF;
-  c.mon_block = *int_at(words, 4) & 0xF;
-  c.xcorr_thr = static_cast<uint32_t>(*int_at(words, 5));
-  for (int i = 0; i < lth_eq::kRingEntries; ++i) c.ring[static_cast<size_t>(i)] = *int_at(words, 6 + i) & 0xFFFFF;
-  return c;
-}
-
 // A real open array reads the same element at every index under Verilator 5.052,
 // so the axis comes as three scalars. A non-unit axis would give the plant a gain.
 lth_eq::PlantConfig perf_track_plant(int lanes, int modulation, int seed, double dgd, double pmd_angle,
@@ -456,9 +439,9 @@ void lth_eq_perf_track_train(int lanes, int modulation, int seed, double dgd, do
   lth_eq::Model trainee(lanes);
   const int taps_max = trainee.geometry().taps_max;
   need(taps, 8 * taps_max, "tap array");
-  trainee.commit(perf_track_config(first), false);
+  trainee.commit(config_of(first), false);
   for (int k = 0; k < first_beats + second_beats; ++k) {
-    if (k == first_beats) trainee.commit(perf_track_config(second), false);
+    if (k == first_beats) trainee.commit(config_of(second), false);
     std::vector<lth_eq::Ci> smp[lth_eq::kPols];
     source.beat(smp);
     trainee.push(smp);
