@@ -439,11 +439,94 @@ VARIANT=l128 TEST=track_ahead_500k SEED=2 PLUSARGS=+VERBOSE``) shows the SNR
 falling from 17.0 dB at the commit of the link setting to 0 dB over about
 460 blocks. The fitted mapping then swaps and the SNR climbs back to 16 dB,
 and the pattern repeats about every 380 blocks. Half a turn of the rotation
-takes 377 blocks, so the output hardly follows the rotation at that rate. Note that every static reference sits about 1.1 dB below the input
-SNR, and the targets are taken against the reference, not the input. A row
-runs 86,304 beats through the RTL and the model in lockstep, about 140 beats
-per CPU second, and took 12 minutes on a lightly loaded machine and 33
-minutes on a heavily loaded one.
+takes 377 blocks, so the output hardly follows the rotation at that rate.
+Note that every static reference sits about 1.1 dB below the input SNR, and
+the targets are taken against the reference, not the input. A row runs 86,304
+beats through the RTL and the model in lockstep, about 140 beats per CPU
+second, and took 12 minutes on a lightly loaded machine and 33 minutes on a
+heavily loaded one.
+
+Cause of the 500 krad/s failure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We looked for the cause with a probe program that drives the model's
+bit-true path at ``LANES = 128`` through the same steps as the test. It uses
+the same seed, plant, trained taps and load commit, keeps the loops stopped
+for ``2 U`` beats and then commits the link setting under study. The probe
+calls the model's DPI functions directly and is not kept in the repository.
+The bit-true
+path equals the RTL on every beat, and at the test's own link setting the
+probe reproduced the RTL row exactly (17.289 dB static, 5.098 dB rotating,
+2,499 mapping changes). Every figure in the table below comes from the
+probe, not from the RTL, for seed 2 at 500 krad/s ahead of the delay with
+``MU_J = 19``. RD stands for the radius-directed table and CMA for the
+constant-modulus one. A static reference that was not run is left blank.
+
+========= ======== ======== ========== =========== ============= =============== ===================
+``ADAPT`` ``MU_H`` ``MU_P`` Ring table Static (dB) Rotating (dB) ``snr_loss_db`` ``mapping_changes``
+========= ======== ======== ========== =========== ============= =============== ===================
+7         9        12       RD         17.289      5.098         12.191          2,499
+7         9        10       RD         17.289      5.096         12.194          2,501
+7         9        9        RD         17.288      5.094         12.194          2,502
+3         9        12       RD         17.289      5.095         12.194          2,502
+6         9        10       RD         16.952      5.978         10.974          2,517
+7         11       10       RD                     5.151                         2,476
+7         7        12       RD                     -4.167                        2,368
+7         9        12       CMA        12.522      14.717        -2.195          0
+7         12       12       CMA        17.038      14.932        2.106           0
+7         15       12       CMA        16.983      14.844        2.140           0
+6         9        12       CMA        16.951      14.810        2.141           0
+========= ======== ======== ========== =========== ============= =============== ===================
+
+The relative phase loop is not the limit. Turning it off (``ADAPT = 3``) or
+making its step four or eight times larger (``MU_P`` of 10 and 9) moves the
+rotating SNR by less than 0.01 dB. This is expected, because the phase step
+turns the two outputs against each other and so changes neither output's
+modulus, which is all that the gradient sees, nor the meter's fit of a block.
+The taps are not the limit either. Stopping them (``ADAPT = 6``) or slowing
+them (``MU_H = 11``) leaves thousands of mapping changes, and faster taps
+(``MU_H = 7``) make it worse. Ahead of the delay the rotation is flat over
+frequency and ``J`` alone can undo it, so the gradient step of ``J`` has to
+follow it.
+
+With the radius-directed table it cannot keep up. We read ``J`` every 64
+beats of the rotating run and measured its turn on the Poincare sphere. After
+the commit it turns at 0.8e-3 rad a beat at most, while the channel turns at
+1.04e-3 rad a beat (500 krad/s times 128 symbols at 61.44 GBaud). The lag
+grows until, about 2.1 rad from its start and roughly 3,600 beats after the
+commit, ``J`` stops turning and the output slides into the swapped mapping.
+We think the cause is that the radius-directed error takes its ring from the
+received power, so once the lag mixes the outputs many symbols get the wrong
+ring and the restoring push falls off. The largest rate of turn scales with
+``2**-MU_J``, and ``MU_J = 19`` is already the largest step of the operating
+range at ``LANES = 128`` (Louth-EQ interface specification, Tracker loop). We
+did not probe below that range. Note also that ``MU_P = 9`` lies outside the
+``MU_P >= 10`` for which the same section bounds the norm of ``J``, and we ran
+it only to rule the phase loop out.
+
+The CMA table behaves differently. Its push does not
+depend on a ring decision, and ``J`` follows the rotation at 0.9e-3 to
+1.0e-3 rad a beat through full turns, with no mapping change. At
+``MU_H = 9``, however, the same setting reaches only 12.5 dB on the static
+channel, because the constant-modulus error of 16QAM never goes to zero and
+keeps the taps moving. Slower taps (``MU_H = 12``) bring the static reference
+back to 17.038 dB while the rotating run keeps 14.932 dB without a mapping
+change. That 2.1 dB loss is the best figure we found, and it is still four
+times the target. Stopping the taps (``ADAPT = 6``) or slowing them further
+(``MU_H = 15``) gives 2.14 dB, so what remains is the lag of ``J``, which at
+the largest legal step turns barely as fast as the channel. No legal setting we tried
+meets the target, so the test keeps its link setting and the row stays a
+known failure. The RTL was not rerun, because the setting did not change.
+
+The CMA table at ``MU_H = 9`` also shows why the static reference must be
+looked at. On the probe it gives 13.643 dB static and 13.909 dB rotating at
+50 krad/s ahead of the delay (seed 1), and 13.854 dB and 13.825 dB behind it
+(seed 3), both without a mapping change, on top of the negative loss at
+500 krad/s. All three rows would pass the test's checks with every output
+3.4 dB to 4.8 dB worse than with the radius-directed table.
+This is a weakness of the check itself. The loss is taken against a static
+run with the same link setting, and nothing bounds that reference, so a
+setting that degrades the static channel can pass.
 
 Tests
 -----
