@@ -504,19 +504,22 @@ did not probe below that range. Note also that ``MU_P = 9`` lies outside the
 ``MU_P >= 10`` for which the same section bounds the norm of ``J``, and we ran
 it only to rule the phase loop out.
 
-The CMA table behaves differently. Its push does not
-depend on a ring decision, and ``J`` follows the rotation at 0.9e-3 to
-1.0e-3 rad a beat through full turns, with no mapping change. At
-``MU_H = 9``, however, the same setting reaches only 12.5 dB on the static
-channel, because the constant-modulus error of 16QAM never goes to zero and
-keeps the taps moving. Slower taps (``MU_H = 12``) bring the static reference
-back to 17.038 dB while the rotating run keeps 14.932 dB without a mapping
-change. That 2.1 dB loss is the best figure we found, and it is still four
-times the target. Stopping the taps (``ADAPT = 6``) or slowing them further
-(``MU_H = 15``) gives 2.14 dB, so what remains is the lag of ``J``, which at
-the largest legal step turns barely as fast as the channel. No legal setting we tried
-meets the target, so the test keeps its link setting and the row stays a
-known failure. The RTL was not rerun, because the setting did not change.
+The CMA table behaves differently. Its push does not depend on a ring
+decision, and ``J`` follows the rotation at 0.9e-3 to 1.0e-3 rad a beat
+through full turns, with no mapping change. At ``MU_H = 9``, however, the
+same setting reaches only 12.5 dB on the static channel, because the
+constant-modulus error of 16QAM never goes to zero and keeps the taps moving.
+Slower taps (``MU_H = 12``) bring the static reference back to 17.038 dB
+while the rotating run keeps 14.932 dB without a mapping change. That 2.1 dB
+loss is the best figure we found, and it is still four times the target.
+At 50 krad/s the same setting loses 0.011 dB ahead of the delay (seed 1) but
+0.310 dB behind it (seed 3), above that row's 0.3 dB, so it would also fail a
+row that passes now.
+Stopping the taps (``ADAPT = 6``) or slowing them further (``MU_H = 15``)
+gives 2.14 dB, so what remains is the lag of ``J``, whose largest legal step
+only just keeps up with the channel. No legal setting we tried meets the
+target, so the test keeps its link setting and the row stays a known failure.
+The RTL was not rerun, because the setting did not change.
 
 The CMA table at ``MU_H = 9`` also shows why the static reference must be
 looked at. On the probe it gives 13.643 dB static and 13.909 dB rotating at
@@ -524,6 +527,7 @@ looked at. On the probe it gives 13.643 dB static and 13.909 dB rotating at
 (seed 3), both without a mapping change, on top of the negative loss at
 500 krad/s. All three rows would pass the test's checks with every output
 3.4 dB to 4.8 dB worse than with the radius-directed table.
+
 This is a weakness of the check itself. The loss is taken against a static
 run with the same link setting, and nothing bounds that reference, so a
 setting that degrades the static channel can pass.
