@@ -50,8 +50,9 @@ exist yet.
      - the ``tracker`` unit test ``norm_long_run`` (200,000 beats at the
        largest step of the operating range at every ``LANES`` of the unit's
        list, within the specification's bound), the proof ``loop_queue``
-       (the queued step of beat k reaches beat k + ``D_J``, unbounded), and
-       the ``tracker_8`` job of ``make synth-eq``
+       (the queued step of beat k reaches beat k + ``D_J``, unbounded);
+       planned: timing of the ``tracker_8`` job of ``make synth-eq``, which
+       has not finished a run
    * - E3
      - Taps indexed from zero moved the centre of the filter with
        ``NTAPS``. With 31 taps the identity fell on odd samples, half a
