@@ -15,7 +15,11 @@ jobs=${2:-2}
 # Verilator run on one core and the small suites fill the rest.
 wide_jobs=$(( jobs / 2 > 2 ? jobs / 2 : 2 ))
 wide_share=$(( wide_jobs / 2 ))
-wide_builds=${WIDE_BUILDS:-2}
+wide_builds=${WIDE_BUILDS:-3}
+# The pool books half again as many jobs as cores. Most suites spend part of
+# their time in one-core steps (Verilator, linking, model set-up), and with
+# exactly one job a core the full-width builds kept the short suites waiting.
+slots=${POOL_SLOTS:-$(( jobs * 3 / 2 ))}
 wide=$build/wide
 mkdir -p "$build/logs"
 
@@ -35,8 +39,9 @@ fi
 entries=(
   "build:l128 - $wide_share dv/cpr/tb build VARIANT=l128"
   "build:eq_l128 - $wide_share dv/eq/tb build VARIANT=l128"
-  "build:eq_perf - 2 dv/eq/tb build-perf"
+  "eq_fft - 2 dv/eq/unit/fft test"
   "build:l128_noml - $wide_share dv/cpr/tb build VARIANT=l128_noml"
+  "build:eq_perf - 1 dv/eq/tb build-perf"
   "build:l128_nocross - $wide_share dv/cpr/tb build VARIANT=l128_nocross"
   "build:l128_notrk - $wide_share dv/cpr/tb build VARIANT=l128_notrk"
   "perf:ber build:l128 1 dv/cpr/perf test BUILDS=default TESTS=^(ber|slips)_"
@@ -58,7 +63,6 @@ entries=(
   "eq_perf:acq_16qam_b build:eq_perf 1 dv/eq/tb test-perf VARIANTS=l16 TESTS=^acquisition_16qam SEEDS=^([6-9]|10)$"
   "eq_perf:acq_64qam_a build:eq_perf 1 dv/eq/tb test-perf VARIANTS=l16 TESTS=^acquisition_64qam SEEDS=^1[1-5]$"
   "eq_perf:acq_64qam_b build:eq_perf 1 dv/eq/tb test-perf VARIANTS=l16 TESTS=^acquisition_64qam SEEDS=^(1[6-9]|20)$"
-  "eq_fft - 2 dv/eq/unit/fft test"
   "eq_tracker - 2 dv/eq/unit/tracker test"
   "eq_adapt - 2 dv/eq/unit/adapt test"
   "eq_top:l16 - 2 dv/eq/tb test VARIANTS=l16"
@@ -133,7 +137,7 @@ while :; do
     if [ "$after" != - ] && [ "${state[$after]}" != ended ] && [ "${state[$after]}" != left_out ]; then
       continue
     fi
-    if [ "$used" -gt 0 ] && [ $((used + need)) -gt "$jobs" ]; then
+    if [ "$used" -gt 0 ] && [ $((used + need)) -gt "$slots" ]; then
       continue
     fi
     if [[ "$name" == build:*l128* ]] && [ "$wide_running" -ge "$wide_builds" ]; then
