@@ -15,7 +15,7 @@ jobs=${2:-2}
 # Verilator run on one core and the small suites fill the rest.
 wide_jobs=$(( jobs / 2 > 2 ? jobs / 2 : 2 ))
 wide_share=$(( wide_jobs / 2 ))
-wide_builds=${WIDE_BUILDS:-3}
+wide_builds=${WIDE_BUILDS:-4}
 # The pool books half again as many jobs as cores. Most suites spend part of
 # their time in one-core steps (Verilator, linking, model set-up), and with
 # exactly one job a core the full-width builds kept the short suites waiting.
