@@ -57,15 +57,17 @@ operands cannot reach the limit:
 Verilator 5.052 does not count an ``if`` arm whose body is a ``return`` inside
 a function. The shift-by-zero arm of the butterflies' ``round_shift``, the
 saturation arms of the butterflies' and filter bins' ``saturate`` and the
-arms of the tracker's ``grad_round`` and ``step_clamp`` are written that way,
-so they show as missed. They are not excluded and count against the figures.
-They are exactly the misses of the last run, 8 lines and 5 branches in
+arms of the tracker's ``grad_round`` and ``step_clamp`` were written that
+way, so they showed as missed, and they now assign a result variable. They
+were not excluded and counted against the figures below. They were exactly
+the misses of the last run, 8 lines and 5 branches in
 ``lth_eq_fft_butterfly.sv``, ``lth_eq_filter_bin.sv`` and
-``lth_eq_tracker_loop.sv``. When these functions assign a result variable
-instead, the arms are counted like any other and the totals of those three
-files change. We ran the transform unit (four of its sets), the filter unit
-and the tracker unit on a copy with the five functions written that way, and
-every one of these arms was hit.
+``lth_eq_tracker_loop.sv``. Assigning a result variable, the arms are
+counted like any other and the totals of those three files change. Before
+the RTL changed, we ran the transform unit (four of its sets), the filter
+unit and the tracker unit on a copy with the five functions written that
+way, and every one of these arms was hit. The whole coverage run has not
+been repeated on the rewritten RTL.
 
 Cover points
 ~~~~~~~~~~~~
@@ -152,8 +154,8 @@ Test                        What it drives and checks
 Results
 ~~~~~~~
 
-The equalizer's part of ``make coverage`` was run with 3 jobs on this
-revision. Every suite passed, and the block passed on all three criteria.
+The equalizer's part of ``make coverage`` was run with 3 jobs on the RTL
+before those functions were rewritten. Every suite passed, and the block passed on all three criteria.
 
 ================================ ================== ==================
 File                             Lines              Branches
