@@ -126,11 +126,13 @@ ML stage, and timing of the whole block at full size, which `make synth` now
 maps module by module but cannot close because module netlists are not
 buffered across module boundaries.
 
-Every unit of the equalizer is in RTL and wired into its top, and its
-top-level tests are bit-true against the C++ model at `LANES = 8` and 16. Its
-performance targets, synthesis, proofs and coverage are not measured yet, and
-its `LANES = 128` build has been linted and elaborated but its testbench
-takes hours to compile (see the known issues).
+Every unit of the equalizer is in RTL and wired into its top. Its top-level
+tests are bit-true against the C++ model at `LANES = 8` and 16 and in one
+short test at 128, its proofs, coverage and mutants run in `make ci`, and
+`make test` measures its targets. It meets them all but two, polarization
+tracking at 500 krad/s and a filter narrowed to 17 taps on 64QAM, both after
+two attempts. Its synthesis at 480 MHz has no figures yet, and the layout of
+one filter bin pair has not finished (see the known issues).
 
 ## Running the checks
 
@@ -147,11 +149,11 @@ be on the path.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the phase recovery's four shipped builds at `LANES = 128` and on the equalizer at `LANES = 8`, 16 and 128, with the checkers bound; waivers in `rtl/cpr/lint/waivers.vlt`, `rtl/eq/lint/waivers.vlt` and the Makefile carry their reasons |
 | `make elab` | Yosys elaboration of the phase recovery's four builds at `LANES = 16` and of the equalizer at `LANES = 8`, 16 and 128, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | For the phase recovery, the model self-test, unit testbenches, and the top-level and performance tests at `LANES = 16`, `4` and `128` in all four builds; the top-level and performance tests of a build share one binary, and the `LANES = 128` builds verilate each per-lane block once (`dv/cpr/tb/hier.vlt`). For the equalizer, the model self-test, the unit testbenches of its six units, and the top-level tests at `LANES = 8` and 16 (`scripts/run_tests.sh` runs them all on one pool of cores) |
-| `make coverage` | Line and branch coverage of the phase recovery's RTL (`rtl/cpr` and `rtl/common`) and its test plan's cover groups, merged over the unit tests and the top-level tests at `LANES = 16` and `4` in all four builds (`scripts/coverage.py`, suites in `dv/cpr/coverage/suites.txt`, exclusions in `dv/cpr/coverage/exclusions.txt`) |
-| `make formal` | The phase recovery's SymbiYosys proofs of `doc/cpr/formal.rst`, every proof and task side by side |
+| `make test` | For the phase recovery, the model self-test, unit testbenches, and the top-level and performance tests at `LANES = 16`, `4` and `128` in all four builds; the top-level and performance tests of a build share one binary, and the `LANES = 128` builds verilate each per-lane block once (`dv/cpr/tb/hier.vlt`). For the equalizer, the model self-test, the unit testbenches of its six units, the top-level tests at `LANES = 8` and 16 and `short` at 128, and the target measurements (`eq_perf`) on an optimized `LANES = 16` binary and on the `LANES = 128` binary (`scripts/run_tests.sh` runs them all on one pool of cores) |
+| `make coverage` | Line and branch coverage of each block's RTL and its test plan's cover groups (`scripts/coverage.py`). The phase recovery's (`rtl/cpr` and `rtl/common`) is merged over its unit tests and the top-level tests at `LANES = 16` and `4` in all four builds, the equalizer's (`rtl/eq`) over its unit tests without their `LANES = 128` sets and its top-level tests at `LANES = 8` and 16. Suites and exclusions with their reasons are in `dv/cpr/coverage` and `dv/eq/coverage` |
+| `make formal` | The SymbiYosys proofs of both blocks (`doc/cpr/formal.rst`, `doc/eq/formal.rst`), every proof and task side by side; an undecided or timed-out task fails |
 | `make mutants` | The 30 planted faults of `dv/cpr/mutants/mutants.tsv` and then the 30 of `dv/eq/mutants/mutants.tsv` against their tests, and the proofs behind the waived rows. Each block closes with its own line counting killed, survived and waived rows, the equalizer's beginning `mutants eq:`, and the target fails if either block has an unwaived row |
-| `make synth` | Synthesis of `lth_cpr` at `LANES = 128` on ASAP7, one run for each distinct module, and timing at the slow corner, 480 MHz, from the leaves up to the top with each module's children replaced by their extracted timing models (not in CI; `SYNTH_PARAMS=HAS_ML=0` and so on select a reduced build) |
+| `make synth` | `make synth-cpr` and then `make synth-eq` (not in CI). `make synth-cpr` synthesizes `lth_cpr` at `LANES = 128` on ASAP7, one run for each distinct module, and times it at the slow corner, 480 MHz, from the leaves up to the top with each module's children replaced by their extracted timing models (`SYNTH_PARAMS=HAS_ML=0` and so on select a reduced build). `make synth-eq` does the same for the equalizer's jobs in `syn/synth_eq_jobs.txt` (a filter bin pair at 128 lanes, full-size transform columns, the transforms, tracker and tap engine at `LANES = 8`, and the top at `LANES = 8`), and `SYNTH_EQ_JOBS` picks some of them |
 | `make synth-flat` | Flat synthesis and timing of `lth_cpr` at `LANES = 4` in the four builds, jobs in `syn/synth_jobs.txt` (not in CI) |
 | `make synth-lane` | One-lane synthesis and timing of the datapath blocks (not in CI) |
 | `make pnr` | Layout of the units with the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, checked by `scripts/pnr_check.py` (not in CI; see the layout table and the known issues) |
@@ -403,17 +405,44 @@ its detailed route peaked at 13.9 GB.
 
 ### Equalizer
 
+The equalizer's figures were measured in this revision unless the row names
+an earlier run. The target measurements are the `eq_perf` suites of
+`make test` (`dv/eq/tests/cases/perf_tests.txt`, specification in
+`doc/eq/performance.rst`).
+
 | Check | Result |
 | --- | --- |
-| Top-level tests at `LANES = 8` and 16 (`make test`) | 26 of 26 pass bit-true, 62,646 output beats compared: `regs`, `identity`, `static_cma`, `static_rd`, `sw_taps`, `sop_fast`, `gaps`, `reset`, `ntaps_narrow`, `commits`, `ring_ntaps`, `extremes` and `init_status` at each size |
-| Latency, checked on every beat of every top-level test (`make test`) | 21 cycles at `LANES = 8` and 25 at 16, as the latency table of `doc/eq/architecture.rst` gives them (37 at 128) |
+| Top-level tests at `LANES = 8` and 16 (`make test`) | 32 of 32 pass bit-true, 66,374 output beats compared: `regs`, `identity`, `static_cma`, `static_rd`, `sw_taps`, `sop_fast`, `gaps`, `reset`, `ntaps_narrow`, `commits`, `ring_ntaps`, `extremes`, `init_status` and the coverage closure tests `cover_saturation`, `cover_tap_change` and `cover_reset_pending` at each size |
+| Top-level test at `LANES = 128` (`make test`) | `short` passes bit-true, 628 output beats compared |
+| Latency, checked on every beat of every top-level and target test (`make test`) | 21 cycles at `LANES = 8`, 25 at 16 and 37 at 128, as the latency table of `doc/eq/architecture.rst` gives them |
 | Identity filter (`make test`) | every output symbol of `identity` equals the even input sample it passes, checked against the driven input beside the model; the model self-test checks the same at every `LANES` from 4 to 128 |
-| Unit testbenches and model self-test (`make test`) | 105 of 105 pass (transforms 12, filter and fold 2, tracker 21, tap engine 10, ingress 9, registers 42, model 9), each against its own reference of the specification |
+| Unit testbenches and model self-test (`make test`) | 108 of 108 pass (transforms 12, filter and fold 2, tracker 24 with `norm_long_run` at three sizes, tap engine 10, ingress 9, registers 42, model 9), each against its own reference of the specification |
 | Lint (`make lint`) | clean at `LANES = 8`, 16 and 128 in Verilator and slang |
-| Elaboration (`make elab`) | clean at `LANES = 8`, 16 and 128; at 128 Yosys took 354 s and peaked at 14.2 GB (run outside CI on this revision's RTL) |
-| Mutants (`make mutants`, final revision) | 29 of 30 killed; m15 survives and is waived as equivalent, proved by `eqy` (`doc/eq/mutants.rst`). The equalizer's share took 1,338 s on 2 jobs |
-| Blind acquisition, informative (`static_cma`, `static_rd`, `make test`) | QPSK at an Es/N0 of 18 dB with a 0.3-symbol differential group delay: 15.3 dB after constant modulus at both sizes. 16QAM at 24 dB: 20.3 to 20.4 dB after constant modulus, then 20.9 to 21.1 dB after radius-directed updates. The tests require 4 dB of the channel; these are not the specification's targets |
-| Norm of `J` (`make -C dv/eq/unit/tracker long`, outside CI) | `LANES = 8`, 200,000 beats of constant modulus through a fixed rotation at `MU_J = 14`, the largest step that converged: the squared norm of `(a, b)` stayed within 0.291 of 1 over the run and within 0.135 over its second half |
+| Elaboration (`make elab`) | clean at `LANES = 8`, 16 and 128 |
+| Proofs (`make formal`) | 8 of 8 tasks pass: `loop_queue`, `commit` and `bank_swap` unbounded by k-induction at `LANES = 4`, and the 8-point inverse transform in five tasks, its last column split at its twiddle products (`doc/eq/formal.rst`). The five transform tasks passed on this revision's RTL (`make formal-eq-fft8`, longest 104 s on a loaded machine). The whole `make formal` of both blocks last ran before the clamp functions were rewritten, in 501 s with every task passing |
+| Line coverage of `rtl/eq` (`make coverage`) | 636 of 644 (98.8%), measured by `scripts/coverage.py --block eq` on the RTL before the clamp functions of the butterfly, the filter bin and the tracker loop were rewritten to assign a result. The 8 missed lines were the arms of those functions that end in `return`, which Verilator does not count |
+| Branch coverage of `rtl/eq` (`make coverage`) | 295 of 300 (98.3%) in the same run; the 5 missed branches were the same arms |
+| Test plan cover bins (`make coverage`) | 81 of 81 in 11 cover groups, in the same run |
+| Mutants (`make mutants`) | 29 of 30 killed; m15 survives and is waived as equivalent, proved by `eqy` (`doc/eq/mutants.rst`). The equalizer's share took 871 s on 2 jobs beside the test suites |
+| Norm of `J` (`make test`, tracker unit test `norm_long_run`) | 200,000 beats of 64QAM at the largest step of the operating range (`MU_J = 12 + log2(LANES)`): the squared norm of `(a, b)` stayed within 0.235, 0.182 and 0.119 of 1 at `LANES = 4`, 8 and 16 against the specification's bounds of 0.60, 0.45 and 0.35. Run by hand at 32, 64 and 128 lanes: 0.113, 0.090 and 0.094 against 0.30, 0.25 and 0.25 |
+
+Targets of the specification, one run per case:
+
+| Target | Test (seeds) | Figure | Result |
+| --- | --- | --- | --- |
+| Arithmetic loss within 0.1 dB, converged static channel, 16QAM at 18.4 dB and 64QAM at 24.5 dB, `LANES = 16` | `static_16qam` (1, 2), `static_64qam` (1, 2) | 0.003 and 0.004 dB for 16QAM, 0.014 and 0.012 dB for 64QAM | met |
+| Static channel, 0.5 symbol of differential group delay, output SNR within 0.5 dB (16QAM) and 1.0 dB (64QAM) of the input SNR | the same four runs | 0.13 and 0.12 dB for 16QAM, 0.23 and 0.21 dB for 64QAM | met |
+| Relative phase of the outputs within 0.01 rad rms | the same four runs | 0.0082, 0.0051, 0.0035 and 0.0050 rad | met |
+| Frequency offset of +/-100 MHz with the phase recovery's 16QAM phase noise leaves the adaptation unaffected (SNR of the learned filter within 0.1 dB) | `offset_up` (1), `offset_down` (2) | -0.002 and -0.001 dB | met |
+| Narrowed filter (`NTAPS` 33 to 17 on a converged filter) within the static target | `narrow_16qam` (1), `narrow_64qam` (1) | 0.31 dB for 16QAM, 1.43 dB for 64QAM | 16QAM met, 64QAM missed (known issue) |
+| Acquisition from reset at `LANES = 16`, 20 channels, each separating both polarizations and within 0.5 dB of its converged SNR within 300 updates | `acquisition_16qam` (1 to 10), `acquisition_64qam` (11 to 20) | 20 of 20: within 0.5 dB from update 21 to 36 for 16QAM and 35 to 77 for 64QAM, no mapping change, converged 0.04 to 0.06 dB (16QAM) and 0.20 to 0.23 dB (64QAM) below the input SNR. The run starts from the transmit pulse's matched filter loaded by software, which does not depend on the channel | met |
+| Polarization tracking at `LANES = 128`, rotation ahead of a 0.1-symbol delay, within 0.1 dB (50 krad/s) and 0.5 dB (500 krad/s) of the static channel, no swap | `track_ahead_50k` (1), `track_ahead_500k` (2) | 0.014 dB and no mapping change at 50 krad/s. At 500 krad/s the output did not follow the rotation: 12.19 dB lost and 2,499 blocks with a changed mapping | 50 krad/s met, 500 krad/s missed (known issue) |
+| Rotation behind the delay at 50 krad/s within 0.3 dB | `track_behind_50k` (3) | 0.037 dB, no mapping change | met |
+
+The tracking runs start from taps that software loads for the channel, trained
+on the static channel by the model's real path, and measure 5,120,000 symbols
+after 256,000 symbols of settling. The figures of each case, the schedules and
+the pass rules are in `doc/eq/performance.rst`.
 
 ## Known issues
 
@@ -442,7 +471,13 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | One serial slip vote for the proof and the checker | `slip_vote_formal.sv` and `lth_slip_scan_checker.sv` now share `lth_slip_vote_serial.sv`, so a fault in that reference would no longer show as a disagreement between two copies |
 | Known-failure list | only the top-level, full-width and performance suites and the cover bins can be listed, because a line must name a case in `dv/cpr/tests/cases` or `dv/eq/tests/cases`; a failing unit or model test cannot be listed and fails CI |
 | The tracker copy proof has no simulation form | `copies_tracker` compares two trackers side by side; in simulation only the marked preload is asserted |
-| The equalizer's `LANES = 128` testbench has not run | Verilator turns the fully parallel 512-point transforms into about 400 MB of C++, and 16 of its 199 files compiled in 12 minutes on 4 cores, so one build takes hours. The `LANES = 128` design passes `make lint-eq-128` and `make elab-eq-128`, but the bit-true test `l128 short` of `dv/eq/tests/cases/top_tests_l128.txt` (`make -C dv/eq/tb test-wide`) has never run, and it is not part of `make test`. The gradient samples start inside the previous beat's half of the block only from `LANES = 32` on, so that case is not simulated either |
-| The equalizer's performance targets are not measured | the arithmetic loss, static-channel, tracking, relative-phase, acquisition, norm and frequency-offset targets of the specification have no test yet. The top-level tests check every output beat bit for bit against the model, and `static_cma` and `static_rd` also require an SNR within 4 dB of the channel. `sop_fast` and the tests that enable the phase step assert only bit-true outputs |
-| The equalizer has no synthesis, proofs or coverage yet | `make synth`, `make formal` and `make coverage` cover the phase recovery only. At `LANES = 128` the filter's bank exchange drives about 147,000 tap flops from one beat compare, and the tracker's `J` register feeds every lane's multipliers, with no timing figure for either |
+| Equalizer tracking at 500 krad/s | `track_ahead_500k` seed 2 at `LANES = 128` measured 17.289 dB on the static reference and 5.098 dB rotating (12.19 dB lost against 0.5 dB allowed), with 2,499 blocks whose fitted mapping changed. The SNR falls to 0 dB over about 460 blocks, the mapping swaps and the pattern repeats about every 380 blocks, half a turn of the rotation, so the output does not follow the rotation at that rate. A second attempt ran the test's plant and loaded taps on the model's bit-true path, which equals the RTL on every beat, with other link settings: the phase loop's step (`MU_P` 9 to 12) or stopping the taps changed nothing, and probes of `J` showed it turning at most 0.8e-3 rad a beat against the channel's 1.04e-3 at `MU_J = 19`, the largest step of the operating range, until it stalls and the radius-directed decisions slide into the swapped mapping. With the constant-modulus table and `MU_H = 12` the output followed with no swap but lost 2.1 dB (the best figure), and that setting lost 0.31 dB on `track_behind_50k`, over its 0.3 dB. Listed in `dv/eq/tests/known_failures.txt` |
+| Equalizer narrowed filter on 64QAM | `narrow_64qam` loses 1.43 dB against the static target of 1.0 dB after `NTAPS` goes from 33 to 17 on a converged filter, and the real-arithmetic path loses the same (1.429 dB). Before the cut 0.3% of the energy of `h_xx` and `h_yy` and 0.7% of `h_xy` and `h_yx` lies outside the 17 centre taps, which costs 1.54 dB at once, and the taps recover only slowly (1.54, 1.45, 1.38 and 1.37 dB by quarter of the 128-block window). An ideal 17-tap filter was estimated outside the repository to lose only 0.014 dB, so the miss is the slow recovery after the cut, not the tap count. The first attempt measured 1.38 dB with a shorter schedule. Listed in `dv/eq/tests/known_failures.txt` |
+| The equalizer runs one bit-true top-level test at `LANES = 128` | Verilator turns the fully parallel 512-point transforms into about 410 MB of C++, and the build compiles each generated file on its own (`--output-groups 0`): 1,315 CPU seconds and 2.2 GB at peak, about 20 minutes of wall time on a loaded machine. The binary runs about 140 beats a CPU second with the model in lockstep, so `make test` runs `short` (628 beats) and the three tracking rows at that size. Only those runs simulate a size at which the gradient samples start inside the previous beat's half of the block (`LANES = 32` on) |
+| Equalizer synthesis | `make synth-eq` has no figures. In its one run, on a machine loaded by other jobs, abc took from 4 s to over 45 minutes on transform butterflies of the same size, and over 77 minutes on a filter bin pair at 128 lanes, so no job reached timing and the runs were stopped. The whole top at `LANES = 8` maps 16 distinct bin pairs. The latency table is that of the RTL (37 cycles at 128 lanes, under the limit of 40), but neither it nor the filter's registered inputs have a timing figure. The flow maps multiplies with `-booth`, which may be why the constant twiddle products take so long in abc; this was not checked |
+| Equalizer layout of one filter bin pair (`make pnr-eq_filter_bin`) | not finished after two attempts. The second, on the RTL with registered bin inputs, gave 87,950 cells (10,562 um2), a WC setup slack of +24.5 ps after clock tree synthesis and -1.41 ps after global routing (from `bins_q[22]` to `product_re_q[308]`). Its detailed route reached 15.2 GB at 30% of the first iteration and was stopped to leave memory for CI. The first attempt, on the earlier RTL, measured -2.95 ps after global routing and was stopped in detailed routing when the machine ran out of memory |
+| Equalizer `MON_ERR` width at 32 lanes and more | with random ring tables the error sum of a block can pass 32 bits from `LANES = 32` on, and the register keeps the low 32 bits while the model keeps the whole sum (tracker unit test at 32, 64 and 128 lanes, run by hand, for example `MON_ERR_X got 1279793034 expected 5574760330`). The specification says neither that the sum saturates nor that it wraps, and the unit's list runs 4, 8 and 16 lanes only. Ring tables of the link settings do not reach that sum in the tests |
+| Equalizer relative phase is a noisy figure | the 128-block rms wanders with the window: blocks are correlated (about 0.7 at 16 blocks apart), and a model probe over 512 blocks gave 0.0122 rad for the first attempt's schedule where the test's window gave 0.0117. The settling stage of the static schedule brought every case under 0.01 rad, with the least margin on `static_16qam` seed 1 (0.0082 rad). Two channels per modulation is a thin sample |
+| Equalizer static references for tracking sit 1.1 dB below the input SNR | the tracking targets compare against a static run with the same loaded taps and link setting, which reaches about 17.3 dB at an input of 18.4 dB. The static row at `LANES = 16` uses a longer schedule and reaches within 0.15 dB of the input |
+| One function arm of the equalizer that ends in `return` | the error clamp of `lth_eq_tracker_lane.sv` still returns early, and Verilator does not count such arms. It cannot act (see `dv/eq/coverage/exclusions.txt`) and is excluded with that reason |
 | Equalizer elaboration at `LANES = 128` needs 14 GB | `make elab-eq-128` took 354 s and peaked at 14.2 GB in Yosys, so `make ci` runs it alone after the other lint and elaboration runs |
