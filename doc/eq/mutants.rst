@@ -84,15 +84,18 @@ Results
 -------
 
 The committed table was run in full with the equalizer's line of
-``make mutants`` on the RTL as it stood before the filter bins registered
-their inputs and the clamp functions were rewritten to assign a result
-(rows m04, m05, m07 to m09 and m19 to m22 sit in those files), three rows at a time
+``make mutants`` on the RTL as it stood before the clamp functions were
+rewritten to assign a result (rows m04, m05, m09 and m19 to m22 sit in
+those files), three rows at a time
 (``MUTANTS_JOBS=3``, ``MUTANTS_BUILD_JOBS=1``). The machine has 8 cores and
 was shared, with a load average of 17 to 20 throughout. The share took 1,781 s
 of wall time, the 113 s of its waiver proof included, and its rows and
 baselines took 3,961 s together. Every row built and found its text at its
 line, no row timed out, and every unmutated test passed. The closing line was
 ``mutants eq: 29 killed, 1 survived (1 waived with a passing proof), 0 unwaived``.
+A later run in ``.ci/run``, with the clamp functions rewritten and a filter
+whose bins registered their inputs (since taken out), gave the same closing
+line in 871 s on 2 jobs.
 
 ======== ==== ====== ======== ===========
 Unit     Rows Killed Survived No verdict

@@ -163,13 +163,12 @@ be on the path.
 
 Every top-level test of either block compares every output beat bit for bit
 with the block's C++ reference model and checks the latency on every beat.
-Unless a row says otherwise, the figures below were measured by the target
-named in the row in one run of `.ci/run` on a clean clone with an empty HOME
-(2,950 s on 8 cores, with a run of `make mutants` beside it for half of that
-time). That clone lacked the last commits of this revision, which add the
-equalizer's mutant table to `make mutants`, start three equalizer unit tests
-earlier in the test pool, check for `eqy` in `.ci/run` and change this
-README. `make mutants` was run again on the final revision.
+Unless a row says otherwise, the phase recovery's figures below were measured
+by the target named in the row in one run of `.ci/run` of an earlier revision
+on a clean clone with an empty HOME (2,950 s on 8 cores). Its RTL has not
+changed since, and a `.ci/run` of this revision's predecessor gave the same
+test, performance and mutant results. The equalizer's figures come from that
+later run or from the runs its rows name.
 
 ### Phase recovery
 
@@ -462,7 +461,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
 | Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`). Yosys proves each of the 40 gate functions used equal to the platform's Verilog model first. Each flop type used is simulated beside the platform's model in Icarus through every change of one input from every state the model reaches, and then replayed in Verilator against the model's trace (`scripts/gate_flop_check.sh`). That check uses 0 and 1 only, with no X or Z input, no simultaneous input changes, no timing checks and no start from X. The reset check in Icarus uses the unmodified models |
 | Lock indication at narrow `LANES` | the reset `LOCK_THR` fits `LANES = 128` only. The specification's section Link settings has software set `1875 * LANES / 8` (937 at 4 lanes, 3,750 at 16), which `trk_lock_thr` checks at 16 and 4 lanes against held offsets. Lock under phase noise at narrow `LANES` is not tested; scaled from the 128-lane figures (not measured), the 16QAM block average at `LANES = 4` has a standard deviation about as large as the scaled threshold, so `LOCK` will drop in many blocks there. `trk_lock80` still uses the reset value at `LANES = 16` |
-| CI takes longer than its half-hour aim | `.ci/run` on a clean clone with an empty HOME took 49 minutes on 8 cores with both blocks, with `make mutants` running beside it for 29 minutes; earlier revisions of the phase recovery alone took 54 to 83 minutes on loaded machines. The `LANES = 128` builds of the phase recovery (10 to 17 minutes each), the equalizer's transform test (18 minutes, most of it the 512-point build) and its elaboration at `LANES = 128` alone (6 minutes) set the pace, and the equalizer's mutants take 22 minutes on two jobs beside the tests, most of it the tap engine rows, whose test also runs the accumulator clamp bench |
+| CI takes longer than its half-hour aim | a `.ci/run` of this revision's predecessor on a clean clone with an empty HOME on 8 cores spent 13 minutes in lint and elaboration (6 of them in the equalizer's elaboration at `LANES = 128` alone) and 66 minutes in the test pool with `make mutants` beside it, and then failed in `make formal` on a filter version since taken out (see the equalizer's synthesis row); its coverage step was not timed. The full-width builds set the pace: the four of the phase recovery and the equalizer's took 23 to 43 minutes each on the loaded machine, and the equalizer's target measurements add about 110 CPU minutes, most of them acquisition and tracking. The pool now runs all five full-width builds at once, which that run did not, so the whole is expected near 90 minutes, against 49 minutes before the equalizer's targets were added. This was not measured |
 | Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the `LANES = 16` tests start 0.1% beyond the specified range, and the `LANES = 4` tests at 27,307 |
 | Windows one symbol longer than the operating points | the reference documents give N1 = 16, 60, 50 and 220, and a centered window must be odd, so the specification's Link settings and the tests use 17, 61, 51 and 221 |
 | Latency across gaps | with continuous input every beat leaves 54 cycles after it entered, but the last two beats before a gap in `in_valid` wait for the gap to end, because both windows are centered and need the symbols after them |
@@ -474,8 +473,8 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | Equalizer tracking at 500 krad/s | `track_ahead_500k` seed 2 at `LANES = 128` measured 17.289 dB on the static reference and 5.098 dB rotating (12.19 dB lost against 0.5 dB allowed), with 2,499 blocks whose fitted mapping changed. The SNR falls to 0 dB over about 460 blocks, the mapping swaps and the pattern repeats about every 380 blocks, half a turn of the rotation, so the output does not follow the rotation at that rate. A second attempt ran the test's plant and loaded taps on the model's bit-true path, which equals the RTL on every beat, with other link settings: the phase loop's step (`MU_P` 9 to 12) or stopping the taps changed nothing, and probes of `J` showed it turning at most 0.8e-3 rad a beat against the channel's 1.04e-3 at `MU_J = 19`, the largest step of the operating range, until it stalls and the radius-directed decisions slide into the swapped mapping. With the constant-modulus table and `MU_H = 12` the output followed with no swap but lost 2.1 dB (the best figure), and that setting lost 0.31 dB on `track_behind_50k`, over its 0.3 dB. Listed in `dv/eq/tests/known_failures.txt` |
 | Equalizer narrowed filter on 64QAM | `narrow_64qam` loses 1.43 dB against the static target of 1.0 dB after `NTAPS` goes from 33 to 17 on a converged filter, and the real-arithmetic path loses the same (1.429 dB). Before the cut 0.3% of the energy of `h_xx` and `h_yy` and 0.7% of `h_xy` and `h_yx` lies outside the 17 centre taps, which costs 1.54 dB at once, and the taps recover only slowly (1.54, 1.45, 1.38 and 1.37 dB by quarter of the 128-block window). An ideal 17-tap filter was estimated outside the repository to lose only 0.014 dB, so the miss is the slow recovery after the cut, not the tap count. The first attempt measured 1.38 dB with a shorter schedule. Listed in `dv/eq/tests/known_failures.txt` |
 | The equalizer runs one bit-true top-level test at `LANES = 128` | Verilator turns the fully parallel 512-point transforms into about 410 MB of C++, and the build compiles each generated file on its own (`--output-groups 0`): 1,315 CPU seconds and 2.2 GB at peak, about 20 minutes of wall time on a loaded machine. The binary runs about 140 beats a CPU second with the model in lockstep, so `make test` runs `short` (628 beats) and the three tracking rows at that size. Only those runs simulate a size at which the gradient samples start inside the previous beat's half of the block (`LANES = 32` on) |
-| Equalizer synthesis | `make synth-eq` has no figures. In its one run, on a machine loaded by other jobs, abc took from 4 s to over 45 minutes on transform butterflies of the same size, and over 77 minutes on a filter bin pair at 128 lanes, so no job reached timing and the runs were stopped. The whole top at `LANES = 8` maps 16 distinct bin pairs. The latency table is that of the RTL (37 cycles at 128 lanes, under the limit of 40), but neither it nor the filter's registered inputs have a timing figure. The flow maps multiplies with `-booth`, which may be why the constant twiddle products take so long in abc; this was not checked |
-| Equalizer layout of one filter bin pair (`make pnr-eq_filter_bin`) | not finished after two attempts. The second, on the RTL with registered bin inputs, gave 87,950 cells (10,562 um2), a WC setup slack of +24.5 ps after clock tree synthesis and -1.41 ps after global routing (from `bins_q[22]` to `product_re_q[308]`). Its detailed route reached 15.2 GB at 30% of the first iteration and was stopped to leave memory for CI. The first attempt, on the earlier RTL, measured -2.95 ps after global routing and was stopped in detailed routing when the machine ran out of memory |
+| Equalizer synthesis | `make synth-eq` has no figures. In its one run, on a machine loaded by other jobs, abc took from 4 s to over 45 minutes on transform butterflies of the same size, and over 77 minutes on a filter bin pair at 128 lanes, so no job reached timing and the runs were stopped. The whole top at `LANES = 8` maps 16 distinct bin pairs. The latency table is that of the RTL (37 cycles at 128 lanes, under the limit of 40), but it has no timing figure. At 128 lanes the filter's bank exchange drives about 147,000 bank flops from one beat compare, and the tracker's `J` register feeds every lane's multipliers, with no timing figure for either. The flow maps multiplies with `-booth`, which may be why the constant twiddle products take so long in abc; this was not checked |
+| Equalizer layout of one filter bin pair (`make pnr-eq_filter_bin`) | not finished after two attempts. The second, on a version of the RTL with registered bin inputs that was taken out again because the bank-swap proof did not follow its extra cycle, gave 87,950 cells (10,562 um2), a WC setup slack of +24.5 ps after clock tree synthesis and -1.41 ps after global routing (from `bins_q[22]` to `product_re_q[308]`). Its detailed route reached 15.2 GB at 30% of the first iteration and was stopped to leave memory for CI. The first attempt, on the earlier RTL, measured -2.95 ps after global routing and was stopped in detailed routing when the machine ran out of memory |
 | Equalizer `MON_ERR` width at 32 lanes and more | with random ring tables the error sum of a block can pass 32 bits from `LANES = 32` on, and the register keeps the low 32 bits while the model keeps the whole sum (tracker unit test at 32, 64 and 128 lanes, run by hand, for example `MON_ERR_X got 1279793034 expected 5574760330`). The specification says neither that the sum saturates nor that it wraps, and the unit's list runs 4, 8 and 16 lanes only. Ring tables of the link settings do not reach that sum in the tests |
 | Equalizer relative phase is a noisy figure | the 128-block rms wanders with the window: blocks are correlated (about 0.7 at 16 blocks apart), and a model probe over 512 blocks gave 0.0122 rad for the first attempt's schedule where the test's window gave 0.0117. The settling stage of the static schedule brought every case under 0.01 rad, with the least margin on `static_16qam` seed 1 (0.0082 rad). Two channels per modulation is a thin sample |
 | Equalizer static references for tracking sit 1.1 dB below the input SNR | the tracking targets compare against a static run with the same loaded taps and link setting, which reaches about 17.3 dB at an input of 18.4 dB. The static row at `LANES = 16` uses a longer schedule and reaches within 0.15 dB of the input |
