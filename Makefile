@@ -87,8 +87,19 @@ $(addprefix elab-eq-,$(EQ_LANES)): elab-eq-%:
 test:
 	scripts/run_tests.sh $(BUILD_DIR) $(JOBS)
 
+# The two blocks' runs are bound by their longest suites, so they run side by
+# side with half the jobs each, and each prints its own log when both are done.
+COVERAGE_JOBS = $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
+
 coverage:
-	scripts/coverage.py $(BUILD_DIR)/coverage $(JOBS)
+	@mkdir -p $(BUILD_DIR)/coverage
+	@status=0; \
+	scripts/coverage.py $(BUILD_DIR)/coverage $(COVERAGE_JOBS) --block cpr $(COVERAGE_ARGS) > $(BUILD_DIR)/coverage/cpr.log 2>&1 & cpr=$$!; \
+	scripts/coverage.py $(BUILD_DIR)/coverage $(COVERAGE_JOBS) --block eq $(COVERAGE_ARGS) > $(BUILD_DIR)/coverage/eq.log 2>&1 & eq=$$!; \
+	wait $$cpr || status=1; \
+	wait $$eq || status=1; \
+	cat $(BUILD_DIR)/coverage/cpr.log $(BUILD_DIR)/coverage/eq.log; \
+	exit $$status
 
 # Proofs of both blocks run side by side; -k lets every proof finish and report.
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-eq-,$(EQ_FORMAL_PROOFS))
