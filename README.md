@@ -461,7 +461,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
 | Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`). Yosys proves each of the 40 gate functions used equal to the platform's Verilog model first. Each flop type used is simulated beside the platform's model in Icarus through every change of one input from every state the model reaches, and then replayed in Verilator against the model's trace (`scripts/gate_flop_check.sh`). That check uses 0 and 1 only, with no X or Z input, no simultaneous input changes, no timing checks and no start from X. The reset check in Icarus uses the unmodified models |
 | Lock indication at narrow `LANES` | the reset `LOCK_THR` fits `LANES = 128` only. The specification's section Link settings has software set `1875 * LANES / 8` (937 at 4 lanes, 3,750 at 16), which `trk_lock_thr` checks at 16 and 4 lanes against held offsets. Lock under phase noise at narrow `LANES` is not tested; scaled from the 128-lane figures (not measured), the 16QAM block average at `LANES = 4` has a standard deviation about as large as the scaled threshold, so `LOCK` will drop in many blocks there. `trk_lock80` still uses the reset value at `LANES = 16` |
-| CI takes longer than its half-hour aim | a `.ci/run` of this revision's predecessor on a clean clone with an empty HOME on 8 cores spent 13 minutes in lint and elaboration (6 of them in the equalizer's elaboration at `LANES = 128` alone) and 66 minutes in the test pool with `make mutants` beside it, and then failed in `make formal` on a filter version since taken out (see the equalizer's synthesis row); its coverage step was not timed. The full-width builds set the pace: the four of the phase recovery and the equalizer's took 23 to 43 minutes each on the loaded machine, and the equalizer's target measurements add about 110 CPU minutes, most of them acquisition and tracking. The pool now runs all five full-width builds at once, which that run did not, so the whole is expected near 90 minutes, against 49 minutes before the equalizer's targets were added. This was not measured |
+| CI takes longer than its half-hour aim | a `.ci/run` of this revision's predecessor on a clean clone with an empty HOME on 8 cores spent 13 minutes in lint and elaboration (6 of them in the equalizer's elaboration at `LANES = 128` alone) and 66 minutes in the test pool with `make mutants` beside it, and then failed in `make formal` on a filter version since taken out (see the equalizer's synthesis row); its coverage step was not timed. The full-width builds set the pace: the four of the phase recovery and the equalizer's took 23 to 43 minutes each on the loaded machine, and the equalizer's target measurements add about 110 CPU minutes, most of them acquisition and tracking. The pool now runs all five full-width builds at once and `make coverage` runs the two blocks side by side, which that run did not, so the whole is expected near 90 minutes, against 49 minutes before the equalizer's targets were added. This was not measured |
 | Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the `LANES = 16` tests start 0.1% beyond the specified range, and the `LANES = 4` tests at 27,307 |
 | Windows one symbol longer than the operating points | the reference documents give N1 = 16, 60, 50 and 220, and a centered window must be odd, so the specification's Link settings and the tests use 17, 61, 51 and 221 |
 | Latency across gaps | with continuous input every beat leaves 54 cycles after it entered, but the last two beats before a gap in `in_valid` wait for the gap to end, because both windows are centered and need the symbols after them |
