@@ -877,8 +877,7 @@ double quarter_turn_phase(cplx gain_x, cplx gain_y) {
   return d - quarter * std::floor(d / quarter + 0.5);
 }
 
-void random_static_channel(uint64_t seed, PlantConfig& cfg) {
-  std::mt19937_64 rng(seed ^ 0x5DEECE66Dull);
+void random_channel(std::mt19937_64& rng, bool fold, PlantConfig& cfg) {
   std::normal_distribution<double> normal(0.0, 1.0);
   std::uniform_real_distribution<double> uniform(0.0, kPi);
 
@@ -890,14 +889,26 @@ void random_static_channel(uint64_t seed, PlantConfig& cfg) {
     norm += v * v;
   }
   norm = std::sqrt(norm);
-  const double sign = q[0] < 0.0 ? -1.0 : 1.0;
-  for (double& v : q) v *= sign / norm;
+
+  // The folded draw scales by sign / norm and the other divides by norm. Both
+  // roundings are kept, because every seed must give the channel it always gave.
+  if (fold) {
+    const double sign = q[0] < 0.0 ? -1.0 : 1.0;
+    for (double& v : q) v *= sign / norm;
+  } else {
+    for (double& v : q) v /= norm;
+  }
   const double axis = std::sqrt(q[1] * q[1] + q[2] * q[2] + q[3] * q[3]);
-  cfg.sop_start = 2.0 * std::acos(std::min(1.0, q[0]));
-  cfg.sop_rate = 0.0;
-  cfg.sop_after_delay = false;
+  cfg.sop_start = 2.0 * std::acos(std::min(1.0, std::max(-1.0, q[0])));
   for (int i = 0; i < 3; ++i) cfg.sop_axis[i] = axis > 0.0 ? q[i + 1] / axis : (i == 1 ? 1.0 : 0.0);
   cfg.pmd_angle = uniform(rng);
+}
+
+void random_static_channel(uint64_t seed, PlantConfig& cfg) {
+  std::mt19937_64 rng(seed ^ 0x5DEECE66Dull);
+  random_channel(rng, true, cfg);
+  cfg.sop_rate = 0.0;
+  cfg.sop_after_delay = false;
 }
 
 std::vector<i64> matched_filter_taps(int taps, double gain) {

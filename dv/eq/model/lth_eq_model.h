@@ -295,7 +295,11 @@ class BlockMeter {
 double quarter_turn_phase(cplx gain_x, cplx gain_y);
 
 // A state of polarization drawn uniformly over SU(2) and a principal axis
-// angle drawn uniformly, both from seed
+// angle drawn uniformly over [0, pi), both from rng. With fold the rotation
+// angle stays within [0, pi].
+void random_channel(std::mt19937_64& rng, bool fold, PlantConfig& cfg);
+
+// The folded draw from seed, with the rotation stopped
 void random_static_channel(uint64_t seed, PlantConfig& cfg);
 
 // Taps of the transmitter's root-raised-cosine pulse as a matched filter, at

@@ -56,6 +56,38 @@ lth_eq::Config config_of(const svOpenArrayHandle words) {
   return c;
 }
 
+// Plant fields that every set-up takes from its arguments
+lth_eq::PlantConfig plant_config(int lanes, int modulation, int seed, double dgd, double esn0_db, double scale) {
+  lth_eq::PlantConfig c;
+  c.lanes = lanes;
+  c.modulation = modulation;
+  c.seed = static_cast<uint64_t>(seed);
+  c.dgd = dgd;
+  c.noise = esn0_db < 99.0;
+  c.esn0_db = esn0_db;
+  c.scale = scale;
+  return c;
+}
+
+// A plant whose principal axes and rotation come from the caller
+lth_eq::PlantConfig rotating_plant(int lanes, int modulation, int seed, double dgd, double pmd_angle,
+                                   double sop_rate, double sop_start, int sop_after_delay, double esn0_db,
+                                   double scale) {
+  lth_eq::PlantConfig c = plant_config(lanes, modulation, seed, dgd, esn0_db, scale);
+  c.pmd_angle = pmd_angle;
+  c.sop_rate = sop_rate;
+  c.sop_start = sop_start;
+  c.sop_after_delay = sop_after_delay != 0;
+  return c;
+}
+
+// The shared plant and its SNR meter
+void start_plant(const lth_eq::PlantConfig& c) {
+  plant = std::make_unique<lth_eq::Plant>(c);
+  meter = std::make_unique<lth_eq::SnrMeter>();
+  plant_lanes = c.lanes;
+}
+
 }  // namespace
 
 extern "C" {
@@ -129,23 +161,11 @@ void lth_eq_model_clear_sticky(int mask) { get().clear_sticky(static_cast<uint32
 void lth_eq_plant_init(int lanes, int modulation, int seed, double dgd, double pmd_angle, double sop_rate,
                        double sop_start, int sop_after_delay, double freq_offset, double linewidth,
                        double esn0_db, double scale) {
-  lth_eq::PlantConfig c;
-  c.lanes = lanes;
-  c.modulation = modulation;
-  c.seed = static_cast<uint64_t>(seed);
-  c.dgd = dgd;
-  c.pmd_angle = pmd_angle;
-  c.sop_rate = sop_rate;
-  c.sop_start = sop_start;
-  c.sop_after_delay = sop_after_delay != 0;
+  lth_eq::PlantConfig c =
+      rotating_plant(lanes, modulation, seed, dgd, pmd_angle, sop_rate, sop_start, sop_after_delay, esn0_db, scale);
   c.freq_offset = freq_offset;
   c.linewidth = linewidth;
-  c.noise = esn0_db < 99.0;
-  c.esn0_db = esn0_db;
-  c.scale = scale;
-  plant = std::make_unique<lth_eq::Plant>(c);
-  meter = std::make_unique<lth_eq::SnrMeter>();
-  plant_lanes = lanes;
+  start_plant(c);
 }
 
 void lth_eq_plant_beat(const svOpenArrayHandle smp) {
@@ -199,35 +219,10 @@ void lth_eq_ring(int kind, int modulation, double scale, int ring_shift, const s
 void lth_eq_perf_acq_plant_init(int lanes, int modulation, int seed, double dgd, double esn0_db, double scale,
                                 double* sop_angle, double* sop_axis_1, double* sop_axis_2, double* sop_axis_3,
                                 double* pmd_angle) {
+  lth_eq::PlantConfig c = plant_config(lanes, modulation, seed, dgd, esn0_db, scale);
   std::mt19937_64 draw(static_cast<uint64_t>(seed) * 0x9E3779B97F4A7C15ull + 0x5EEDull);
-  std::normal_distribution<double> normal(0.0, 1.0);
-  std::uniform_real_distribution<double> uniform(0.0, 1.0);
-
-  // A unit quaternion of four normal draws is uniform over SU(2)
-  double q[4];
-  double norm = 0.0;
-  for (double& v : q) {
-    v = normal(draw);
-    norm += v * v;
-  }
-  norm = std::sqrt(norm);
-  for (double& v : q) v /= norm;
-  const double axis_norm = std::max(std::sqrt(q[1] * q[1] + q[2] * q[2] + q[3] * q[3]), 1e-12);
-
-  lth_eq::PlantConfig c;
-  c.lanes = lanes;
-  c.modulation = modulation;
-  c.seed = static_cast<uint64_t>(seed);
-  c.dgd = dgd;
-  c.sop_start = 2.0 * std::acos(std::min(1.0, std::max(-1.0, q[0])));
-  for (int i = 0; i < 3; ++i) c.sop_axis[i] = q[i + 1] / axis_norm;
-  c.pmd_angle = std::acos(-1.0) * uniform(draw);
-  c.noise = esn0_db < 99.0;
-  c.esn0_db = esn0_db;
-  c.scale = scale;
-  plant = std::make_unique<lth_eq::Plant>(c);
-  meter = std::make_unique<lth_eq::SnrMeter>();
-  plant_lanes = lanes;
+  lth_eq::random_channel(draw, false, c);
+  start_plant(c);
 
   *sop_angle = c.sop_start;
   *sop_axis_1 = c.sop_axis[0];
@@ -267,18 +262,9 @@ extern "C" {
 
 void lth_eq_perf_plant_init(int lanes, int modulation, int seed, double dgd, double esn0_db, double scale,
                             double freq_offset, double linewidth) {
-  lth_eq::PlantConfig c;
-  c.lanes = lanes;
-  c.modulation = modulation;
-  c.seed = static_cast<uint64_t>(seed);
-  c.dgd = dgd;
-  c.noise = esn0_db < 99.0;
-  c.esn0_db = esn0_db;
-  c.scale = scale;
+  lth_eq::PlantConfig c = plant_config(lanes, modulation, seed, dgd, esn0_db, scale);
   lth_eq::random_static_channel(c.seed, c);
-  plant = std::make_unique<lth_eq::Plant>(c);
-  meter = std::make_unique<lth_eq::SnrMeter>();
-  plant_lanes = lanes;
+  start_plant(c);
   perf_carrier = std::make_unique<lth_eq::Carrier>(c.seed, freq_offset, linewidth);
   perf_carrier_on = freq_offset != 0.0 || linewidth > 0.0;
   perf_scale = scale;
@@ -367,21 +353,11 @@ lth_eq::PlantConfig perf_track_plant(int lanes, int modulation, int seed, double
     std::fprintf(stderr, "lth_eq_perf_track: axis (%g, %g, %g) is not a unit vector\n", axis_1, axis_2, axis_3);
     std::abort();
   }
-  lth_eq::PlantConfig c;
-  c.lanes = lanes;
-  c.modulation = modulation;
-  c.seed = static_cast<uint64_t>(seed);
-  c.dgd = dgd;
-  c.pmd_angle = pmd_angle;
-  c.sop_rate = sop_rate;
-  c.sop_start = sop_start;
-  c.sop_after_delay = sop_after_delay != 0;
+  lth_eq::PlantConfig c =
+      rotating_plant(lanes, modulation, seed, dgd, pmd_angle, sop_rate, sop_start, sop_after_delay, esn0_db, scale);
   c.sop_axis[0] = axis_1;
   c.sop_axis[1] = axis_2;
   c.sop_axis[2] = axis_3;
-  c.noise = esn0_db < 99.0;
-  c.esn0_db = esn0_db;
-  c.scale = scale;
   return c;
 }
 
@@ -393,11 +369,8 @@ extern "C" {
 void lth_eq_perf_track_plant_init(int lanes, int modulation, int seed, double dgd, double pmd_angle,
                                   double sop_rate, double sop_start, int sop_after_delay, double axis_1,
                                   double axis_2, double axis_3, double esn0_db, double scale) {
-  plant = std::make_unique<lth_eq::Plant>(perf_track_plant(lanes, modulation, seed, dgd, pmd_angle, sop_rate,
-                                                           sop_start, sop_after_delay, axis_1, axis_2, axis_3,
-                                                           esn0_db, scale));
-  meter = std::make_unique<lth_eq::SnrMeter>();
-  plant_lanes = lanes;
+  start_plant(perf_track_plant(lanes, modulation, seed, dgd, pmd_angle, sop_rate, sop_start, sop_after_delay, axis_1,
+                               axis_2, axis_3, esn0_db, scale));
 }
 
 // Rotation axis, uniform on the sphere, and an angle in [0, 2 pi), from the seed alone
