@@ -23,6 +23,9 @@ int log2_exact(int v) {
   return s;
 }
 
+// Monitor results stop at the largest register value, as the counters do
+uint32_t saturate_register(uint64_t v) { return static_cast<uint32_t>(std::min<uint64_t>(v, 0xFFFFFFFFu)); }
+
 }  // namespace
 
 // Integer helpers
@@ -533,14 +536,13 @@ Beat Model::push(const std::vector<Ci> smp[kPols]) {
   if (mon_count_ + 1 >= (1 << cfg_.mon_block)) {
     const int b = cfg_.mon_block;
     for (int p = 0; p < kPols; ++p) {
-      st_.mon_pow[p] = static_cast<uint32_t>(sum_pw_[p] >> b);
-      st_.mon_err[p] = static_cast<uint32_t>(sum_d2_[p] >> (b + 16));
+      st_.mon_pow[p] = saturate_register(sum_pw_[p] >> b);
+      st_.mon_err[p] = saturate_register(sum_d2_[p] >> (b + 16));
       sum_pw_[p] = 0;
       sum_d2_[p] = 0;
     }
-    const uint64_t xc = static_cast<uint64_t>(std::llabs(sum_c_.re) + std::llabs(sum_c_.im)) >> b;
-    st_.mon_xcorr = static_cast<uint32_t>(xc);
-    if (xc > cfg_.xcorr_thr) st_.sticky |= 1u << kXcorr;
+    st_.mon_xcorr = saturate_register(static_cast<uint64_t>(std::llabs(sum_c_.re) + std::llabs(sum_c_.im)) >> b);
+    if (st_.mon_xcorr > cfg_.xcorr_thr) st_.sticky |= 1u << kXcorr;
     sum_c_ = Ci{};
     mon_count_ = 0;
   } else {

@@ -1,4 +1,5 @@
 // Self-test of the equalizer model against plain transforms and known channels
+#include <algorithm>
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
@@ -13,6 +14,7 @@ using namespace lth_eq;
 namespace {
 
 constexpr double kPi = 3.14159265358979323846;
+constexpr uint64_t kRegMax = 0xFFFFFFFFu;
 
 int cases_passed = 0;
 int cases_failed = 0;
@@ -447,6 +449,95 @@ void test_commit_mark() {
   c.expect(model.state().mon_pow[0] != 0, "two-beat block gave no power");
 }
 
+// One block long enough that every monitor sum passes 2**32, then a block of
+// one beat. Full-scale samples pass the identity filter unchanged, J stays at
+// the identity and the ring is zero, so the test knows every output symbol and
+// d = pw.
+void test_monitor_saturation() {
+  Case c("monitor_saturation");
+  const auto rule = [](uint64_t sum, int shift) { return std::min<uint64_t>(sum >> shift, kRegMax); };
+  const Ci full = {-512, -512};
+
+  for (int lanes : {4, 128}) {
+    for (uint32_t threshold : {0xFFFFFFFFu, 0xFFFFFFFEu}) {
+      Model model(lanes);
+      const Geometry& g = model.geometry();
+      std::vector<Ci> smp[kPols];
+      for (int p = 0; p < kPols; ++p) smp[p].assign(static_cast<size_t>(2 * lanes), full);
+      const int long_beats = (1 << 14) / lanes + 1;
+
+      Config cfg;
+      cfg.mon_block = 15;
+      cfg.xcorr_thr = threshold;
+      model.commit(cfg, false);
+
+      uint64_t sum_pw[kPols] = {};
+      uint64_t sum_d2[kPols] = {};
+      i64 sum_c_re = 0;
+      i64 sum_c_im = 0;
+      int wrong_symbols = 0;
+      bool sticky_rule = false;
+      for (int beat = 0; beat <= long_beats + 1; ++beat) {
+        // The long block ends at the first beat with MON_BLOCK 0
+        if (beat == long_beats) {
+          cfg.mon_block = 0;
+          model.commit(cfg, false);
+        }
+        if (beat == long_beats + 1) {
+          for (int p = 0; p < kPols; ++p) sum_pw[p] = sum_d2[p] = 0;
+          sum_c_re = sum_c_im = 0;
+        }
+        const Beat out = model.push(smp);
+
+        // Identity filter: symbol L is block sample N/2 + 2L - C, and the samples before beat 0 are zero
+        Ci y[kPols][128];
+        for (int p = 0; p < kPols; ++p)
+          for (int l = 0; l < lanes; ++l) {
+            const bool history = g.n / 2 + 2 * l - g.c < g.n / 2;
+            y[p][l] = beat == 0 && history ? Ci{} : full;
+            if (out.sym[p][l].re != y[p][l].re || out.sym[p][l].im != y[p][l].im) ++wrong_symbols;
+            const i64 pw = y[p][l].re * y[p][l].re + y[p][l].im * y[p][l].im;
+            sum_pw[p] += static_cast<uint64_t>(pw);
+            sum_d2[p] += static_cast<uint64_t>(pw * pw);
+          }
+        for (int l = 0; l < lanes; ++l) {
+          sum_c_re += y[0][l].re * y[1][l].re + y[0][l].im * y[1][l].im;
+          sum_c_im += y[0][l].im * y[1][l].re - y[0][l].re * y[1][l].im;
+        }
+
+        const State& st = model.state();
+        const uint64_t xc = static_cast<uint64_t>(std::llabs(sum_c_re) + std::llabs(sum_c_im));
+        if (beat == long_beats - 1) {
+          c.expect(st.mon_pow[0] == 0 && st.mon_err[0] == 0 && st.mon_xcorr == 0,
+                   "LANES %d: a monitor changed before the long block ended", lanes);
+        } else if (beat == long_beats) {
+          c.expect(sum_pw[0] > kRegMax && sum_d2[0] >> 16 > kRegMax && xc > kRegMax,
+                   "LANES %d: the long block does not pass 2**32", lanes);
+        }
+        if (beat < long_beats) continue;
+
+        const char* block = beat == long_beats ? "long block" : "one-beat block";
+        for (int p = 0; p < kPols; ++p) {
+          c.expect(st.mon_pow[p] == rule(sum_pw[p], 0), "LANES %d %s: MON_POW %d %u, rule %llu", lanes, block, p,
+                   st.mon_pow[p], static_cast<unsigned long long>(rule(sum_pw[p], 0)));
+          c.expect(st.mon_err[p] == rule(sum_d2[p], 16), "LANES %d %s: MON_ERR %d %u, rule %llu", lanes, block, p,
+                   st.mon_err[p], static_cast<unsigned long long>(rule(sum_d2[p], 16)));
+        }
+        c.expect(st.mon_xcorr == rule(xc, 0), "LANES %d %s: MON_XCORR %u, rule %llu", lanes, block, st.mon_xcorr,
+                 static_cast<unsigned long long>(rule(xc, 0)));
+
+        // STICKY.XCORR from the held value
+        sticky_rule = sticky_rule || rule(xc, 0) > threshold;
+        const bool sticky = (st.sticky >> kXcorr) & 1u;
+        c.expect(sticky == sticky_rule, "LANES %d %s, XCORR_THR 0x%08x: STICKY.XCORR %d", lanes, block, threshold,
+                 sticky);
+      }
+      c.expect(wrong_symbols == 0, "LANES %d: %d output symbols differ from the identity filter", lanes,
+               wrong_symbols);
+    }
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -459,6 +550,7 @@ int main() {
   test_acquisition();
   test_snr();
   test_commit_mark();
+  test_monitor_saturation();
   std::printf("model: %d passed, %d failed\n", cases_passed, cases_failed);
   return cases_failed == 0 ? 0 : 1;
 }
