@@ -1,4 +1,6 @@
   // Acquisition target: software settings and measurement
+`include "lth_eq_perf_common.sv"
+
   localparam int ACQ_PERIOD = 192;
   localparam int ACQ_MU_H = 8;
   localparam int ACQ_MU_J = 18;
@@ -16,7 +18,6 @@
   localparam real ACQ_MARGIN_DB = 0.5;
   localparam real ACQ_POL_SNR_DB = 10.0;
   localparam real ACQ_XCORR_RATIO = 0.125;
-  localparam real ACQ_DGD = 0.5;
   localparam int ACQ_BLOCK_SYMBOLS = 1024;
 
   localparam logic [11:0] ACQ_ADDR_POW_Y = 12'h064;
@@ -30,34 +31,17 @@
   int acq_delay[$];
   int acq_update[$];
 
-  // The outer 64QAM ring lies above the table's last index at RING_SHIFT = 9
   function automatic cfg_t acq_cfg(int modulation, bit radius_directed, bit fine = 0);
     cfg_t c;
-    int ring[64];
     c = cfg_link(modulation, radius_directed);
     c.adapt = 3;
     c.mu_h = fine ? ACQ_MU_H_FINE : ACQ_MU_H;
     c.mu_j = fine ? ACQ_MU_J_FINE : ACQ_MU_J;
-    c.ring_shift = (modulation == 2) ? 10 : 9;
     c.ntaps = ACQ_NTAPS;
     c.period = ACQ_PERIOD;
     c.mon_block = ACQ_MON_BLOCK;
-    lth_eq_ring(radius_directed ? 1 : 0, modulation, RING_SCALE, c.ring_shift, ring);
-    c.ring = ring;
-    return c;
+    return perf_ring(c, modulation, radius_directed);
   endfunction
-
-  // Matched filter of the transmit pulse on both diagonals, nothing across
-  task automatic acq_load_matched_filter();
-    int taps[TAPS_MAX];
-    lth_eq_perf_matched_filter(TAPS_MAX, RING_SCALE / PLANT_SCALE, taps);
-    for (int t = 0; t < TAPS_MAX; t++) begin
-      load_tap(0, t, taps[t], 0);
-      load_tap(1, t, 0, 0);
-      load_tap(2, t, 0, 0);
-      load_tap(3, t, taps[t], 0);
-    end
-  endtask
 
   // Update whose taps the filter uses for beat k, with UPDATE_PERIOD fixed from beat 0.
   // The first period end loads the matched filter and is not counted as an update.
@@ -129,8 +113,8 @@
     string missed;
 
     name = test_name;
-    esn0 = (modulation == 1) ? 18.4 : 24.5;
-    lth_eq_perf_acq_plant_init(LANES, modulation, int'(seed), ACQ_DGD, esn0, PLANT_SCALE, sop_angle,
+    esn0 = perf_esn0(modulation);
+    lth_eq_perf_acq_plant_init(LANES, modulation, int'(seed), PERF_DGD, esn0, PLANT_SCALE, sop_angle,
                                sop_axis[0], sop_axis[1], sop_axis[2], pmd_angle);
     $display("INFO %s channel: %s at %0.1f dB, rotation %0.3f rad about (%0.3f, %0.3f, %0.3f), axes at %0.3f rad",
              name, (modulation == 1) ? "16QAM" : "64QAM", esn0, sop_angle, sop_axis[0], sop_axis[1],
@@ -138,7 +122,7 @@
     snr_feed = 1;
 
     // Matched filter and constant modulus from reset
-    acq_load_matched_filter();
+    perf_load_matched_filter();
     c = acq_cfg(modulation, 0);
     write_cfg(c);
     commit(1);
@@ -180,7 +164,7 @@
         reg_read(ACQ_ADDR_ERR_Y, err_y);
         error_history.push_back(real'(err_x) + real'(err_y));
         if (count >= ACQ_CMA_MAX || (count >= ACQ_CMA_MIN && error_history.size() > ACQ_SETTLE_SPAN &&
-            32.0 * acq_abs(error_history[$] - error_history[$-ACQ_SETTLE_SPAN]) <=
+            32.0 * perf_abs(error_history[$] - error_history[$-ACQ_SETTLE_SPAN]) <=
             error_history[$-ACQ_SETTLE_SPAN])) begin
           c = acq_cfg(modulation, 1);
           write_cfg(c);
@@ -269,10 +253,6 @@
       missed = {missed, $sformatf(" MON_XCORR ratio %0.4f and %0.4f;", xcorr_target, xcorr_end)};
     if (missed != "") fail_text({"acquisition:", missed});
   endtask
-
-  function automatic real acq_abs(real v);
-    return (v < 0.0) ? -v : v;
-  endfunction
 
   task automatic run_perf_acquisition(output bit found);
     found = 1;

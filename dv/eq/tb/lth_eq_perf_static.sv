@@ -1,9 +1,6 @@
   // Static channel targets
+`include "lth_eq_perf_common.sv"
 
-  localparam real STATIC_DGD = 0.5;
-  localparam real STATIC_ESN0_16QAM = 18.4;
-  localparam real STATIC_ESN0_64QAM = 24.5;
-  localparam real STATIC_BAUD = 61.44e9;
   localparam int STATIC_BLOCK_BEATS = 1024 / LANES;
 
   // Convergence schedule by stage
@@ -67,22 +64,14 @@
     join_none
   endtask
 
-  function automatic real static_abs(real value);
-    return (value < 0.0) ? -value : value;
-  endfunction
-
-  function automatic real static_esn0(int modulation);
-    return (modulation == 2) ? STATIC_ESN0_64QAM : STATIC_ESN0_16QAM;
-  endfunction
-
   function automatic void static_plant(int modulation, real freq_offset, real linewidth);
-    lth_eq_perf_plant_init(LANES, modulation, int'(seed), STATIC_DGD, static_esn0(modulation),
+    lth_eq_perf_plant_init(LANES, modulation, int'(seed), PERF_DGD, perf_esn0(modulation),
                            PLANT_SCALE, freq_offset, linewidth);
     $display("INFO channel seed %0d: SOP %0.3f rad about (%0.3f, %0.3f, %0.3f), axes at %0.3f rad",
              seed, lth_eq_perf_channel(0), lth_eq_perf_channel(1), lth_eq_perf_channel(2),
              lth_eq_perf_channel(3), lth_eq_perf_channel(4));
     $display("INFO channel DGD %0.2f symbol, %0.1f dB, offset %0.0f MHz, linewidth %0.3g MHz",
-             STATIC_DGD, static_esn0(modulation), freq_offset / 1.0e6, linewidth / 1.0e6);
+             PERF_DGD, perf_esn0(modulation), freq_offset / 1.0e6, linewidth / 1.0e6);
   endfunction
 
   task automatic static_run(int count);
@@ -101,30 +90,15 @@
   // Link settings of a stage
   function automatic cfg_t static_cfg(int modulation, int stage);
     cfg_t c;
-    int ring[64];
     c = cfg_reset();
     c.adapt = 7;
     c.mu_h = STATIC_STAGE_MU_H[stage];
     c.mu_j = STATIC_STAGE_MU_J[stage];
     c.mu_p = STATIC_STAGE_MU_P[stage];
-    c.ring_shift = (modulation == 2) ? 10 : 9;
     c.period = U;
     c.mon_block = 10;
-    lth_eq_ring((stage > 0) ? 1 : 0, modulation, RING_SCALE, c.ring_shift, ring);
-    c.ring = ring;
-    return c;
+    return perf_ring(c, modulation, stage > 0);
   endfunction
-
-  task automatic static_load_matched_filter();
-    int taps[TAPS_MAX];
-    lth_eq_perf_matched_filter(TAPS_MAX, RING_SCALE / PLANT_SCALE, taps);
-    for (int t = 0; t < TAPS_MAX; t++) begin
-      load_tap(0, t, taps[t], 0);
-      load_tap(1, t, 0, 0);
-      load_tap(2, t, 0, 0);
-      load_tap(3, t, taps[t], 0);
-    end
-  endtask
 
   // Drops the blocks fitted so far and returns the mean SNR of the last few of a path
   function automatic real static_flush(int path, int last_count = 8);
@@ -158,7 +132,7 @@
   endtask
 
   task automatic static_converge(int modulation);
-    static_load_matched_filter();
+    perf_load_matched_filter();
     for (int stage = 0; stage < STATIC_STAGES; stage++) begin
       write_cfg(static_cfg(modulation, stage));
       commit(stage == 0);
@@ -237,7 +211,7 @@
     real esn0;
     real allowed;
     static_start();
-    esn0 = static_esn0(modulation);
+    esn0 = perf_esn0(modulation);
     allowed = (modulation == 2) ? STATIC_LOSS_64QAM : STATIC_LOSS_16QAM;
     static_plant(modulation, 0.0, 0.0);
     static_converge(modulation);
@@ -248,9 +222,9 @@
              static_snr, static_snr_real, esn0);
     $display("INFO relative phase: RTL %0.4f rad rms, real path %0.4f rad rms", static_phase_rms,
              static_phase_rms_real);
-    static_figure("snr_loss_db", esn0 - static_snr, allowed, static_abs(esn0 - static_snr) <= allowed);
+    static_figure("snr_loss_db", esn0 - static_snr, allowed, perf_abs(esn0 - static_snr) <= allowed);
     static_figure("arith_loss_db", static_snr_real - static_snr, STATIC_ARITH_LOSS,
-                  static_abs(static_snr_real - static_snr) <= STATIC_ARITH_LOSS, 3);
+                  perf_abs(static_snr_real - static_snr) <= STATIC_ARITH_LOSS, 3);
     static_figure("phase_rms_rad", static_phase_rms, STATIC_PHASE_RMS,
                   static_phase_rms <= STATIC_PHASE_RMS, 4);
     static_verdict();
@@ -271,7 +245,7 @@
         reg_read(ADDR_TAP_RE, re);
         reg_read(ADDR_TAP_IM, im);
         power = real'($signed(re)) ** 2 + real'($signed(im)) ** 2;
-        if (static_abs(real'(t - (TAPS_MAX - 1) / 2)) <= (STATIC_NTAPS_NARROW - 1) / 2)
+        if (perf_abs(real'(t - (TAPS_MAX - 1) / 2)) <= (STATIC_NTAPS_NARROW - 1) / 2)
           centre += power;
         else tail += power;
       end
@@ -286,7 +260,7 @@
     real esn0;
     real allowed;
     static_start();
-    esn0 = static_esn0(modulation);
+    esn0 = perf_esn0(modulation);
     allowed = (modulation == 2) ? STATIC_LOSS_64QAM : STATIC_LOSS_16QAM;
     static_plant(modulation, 0.0, 0.0);
     static_converge(modulation);
@@ -306,7 +280,7 @@
     $display("INFO quarters of the window: real path %0.3f %0.3f %0.3f %0.3f dB",
              static_quarter_snr_real[0], static_quarter_snr_real[1], static_quarter_snr_real[2],
              static_quarter_snr_real[3]);
-    static_figure("snr_loss_db", esn0 - static_snr, allowed, static_abs(esn0 - static_snr) <= allowed);
+    static_figure("snr_loss_db", esn0 - static_snr, allowed, perf_abs(esn0 - static_snr) <= allowed);
     static_verdict();
   endtask
 
@@ -338,9 +312,9 @@
     static_start();
     static_frozen_snr(0.0, 0.0, snr_reference);
     reset_dut(4);
-    static_frozen_snr(freq_offset, STATIC_LINEWIDTH_T * STATIC_BAUD, snr_offset);
+    static_frozen_snr(freq_offset, STATIC_LINEWIDTH_T * PERF_BAUD, snr_offset);
     static_figure("snr_change_db", snr_offset - snr_reference, STATIC_OFFSET_CHANGE,
-                  static_abs(snr_offset - snr_reference) <= STATIC_OFFSET_CHANGE, 3);
+                  perf_abs(snr_offset - snr_reference) <= STATIC_OFFSET_CHANGE, 3);
     static_verdict();
   endtask
 

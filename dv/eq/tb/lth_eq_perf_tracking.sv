@@ -1,9 +1,8 @@
   // Polarization tracking, each row against the static channel with the same seeds
+`include "lth_eq_perf_common.sv"
 
-  localparam real TRACK_ESN0_DB = 18.4;
   localparam real TRACK_DGD = 0.1;
   localparam real TRACK_PMD_ANGLE = 0.5;
-  localparam real TRACK_BAUD = 61.44e9;
   localparam int TRACK_CMA_BEATS = 6000;
   localparam int TRACK_RD_BEATS = 50000;
   localparam int TRACK_SETTLE_SYMBOLS = 256000;
@@ -38,7 +37,7 @@
     c.period = 4 * TRACK_TRAIN_LANES + 64;
     cfg_words(c, second);
     lth_eq_perf_track_train(TRACK_TRAIN_LANES, 1, int'(seed) + 1000, TRACK_DGD, TRACK_PMD_ANGLE,
-                            sop_start, int'(behind), axis[0], axis[1], axis[2], TRACK_ESN0_DB, PLANT_SCALE, first,
+                            sop_start, int'(behind), axis[0], axis[1], axis[2], PERF_ESN0_16QAM, PLANT_SCALE, first,
                             TRACK_CMA_BEATS, second, TRACK_RD_BEATS, taps);
   endtask
 
@@ -66,8 +65,8 @@
     settle_beats = TRACK_SETTLE_SYMBOLS / LANES;
     measure_beats = TRACK_MEASURE_SYMBOLS / LANES;
     lth_eq_perf_track_plant_init(LANES, 1, int'(seed), TRACK_DGD, TRACK_PMD_ANGLE, rate,
-                                 theta - rate * real'(start_beats * LANES) / TRACK_BAUD,
-                                 int'(behind), axis[0], axis[1], axis[2], TRACK_ESN0_DB,
+                                 theta - rate * real'(start_beats * LANES) / PERF_BAUD,
+                                 int'(behind), axis[0], axis[1], axis[2], PERF_ESN0_16QAM,
                                  PLANT_SCALE);
     snr_feed = 1;
 
