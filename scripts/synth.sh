@@ -61,7 +61,9 @@ if [ -z "$SYNTH_LIBS" ]; then
 fi
 export SYNTH_PERIOD=2083 SYNTH_SDC=$PWD/syn/constraint.sdc SYNTH_OUT=$out
 export SYNTH_LATCH_MAP=$FLOW_HOME/platforms/asap7/yoSys/cells_latch_R.v
-export SYNTH_ABC_SCRIPT=""
+# SYNTH_ABC_DEFAULT names a mapping script for every module; empty is
+# Yosys's own default script
+export SYNTH_ABC_SCRIPT=${SYNTH_ABC_DEFAULT:-}
 speed_script=$FLOW_HOME/scripts/abc_speed.script
 export SYNTH_DRIVER_CELL SYNTH_LOAD
 SYNTH_DRIVER_CELL=$(flow ABC_DRIVER_CELL)
@@ -88,7 +90,7 @@ rm -f "$out/elab.il"
 # Synthesis, larger bodies first. The two largest run alone, because at 128
 # lanes they take 4 to 5 GB each. A netlist is reused only when the module's text
 # and the mapping script are both unchanged.
-script_digest=$(sha1sum scripts/synth_module.tcl | cut -c1-16)
+script_digest=$(cat scripts/synth_module.tcl ${SYNTH_ABC_SCRIPT:+"$SYNTH_ABC_SCRIPT"} | sha1sum | cut -c1-16)
 sort -t$'\t' -k5,5nr "$out/modules.tsv" |
   awk -F'\t' -v s="$script_digest" '{printf "%s\t%s-%s\n", $1, $6, s}' >"$out/order.txt"
 head -n 2 "$out/order.txt" | tr '\t\n' '\0\0' | xargs -0 -r -n 2 nice -n 10 "$0" --module

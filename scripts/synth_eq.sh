@@ -12,6 +12,9 @@ export SYNTH_MAX_FANOUT=${SYNTH_MAX_FANOUT:-16}
 export SYNTH_FANOUT_BUFFER=${SYNTH_FANOUT_BUFFER:-BUFx4f_ASAP7_75t_R}
 export SYNTH_FILE_LIST=rtl/eq/lth_eq.f
 
+# Yosys's default ABC script stalls in its SAT sweep on the twiddle products
+export SYNTH_ABC_DEFAULT=$PWD/scripts/abc_map.script
+
 # Design review row E2 asks for the path into the tracker's J register
 export SYNTH_NAMED_PATHS="j_register=j_reg*"
 
