@@ -1,9 +1,9 @@
 // 2x2 frequency-domain filter with the fold of bins k and k + N/2, in three
-// cycles: tap products, sums with rounding, saturation. The taps sit in two
-// banks. The tap engine writes the bank not in use one natural bin at a time,
-// then arms a swap for a beat number, and from that beat on the filter reads
-// the other bank. Beats are counted at the input from 0 after reset. Every bin
-// pair exchanges its banks as soon as the next beat to come is the armed one.
+// cycles: input register, tap products, sums with rounding and saturation. The
+// tap engine writes the bank not in use one natural bin at a time, then arms a
+// swap for a beat number, and from that beat on the filter reads the other
+// bank. Beats are counted at the input from 0 after reset. The banks exchange
+// as soon as the next beat to come is the armed one, a cycle later in the bins.
 module lth_eq_filter
   import lth_eq_pkg::*;
 #(
@@ -96,6 +96,26 @@ module lth_eq_filter
     end
   end
 
+  // Tap writes wait a cycle, as the bins and the exchange do
+  logic write_q;
+  logic [BIN_W-1:0] write_bin_q;
+  lth_eq_ftap_t [FILTERS-1:0] write_taps_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= adapt_filter_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adapt_filter_write) begin
+      write_bin_q  <= adapt_filter_write_bin;
+      write_taps_q <= adapt_filter_write_taps;
+    end
+  end
+
   // Bin pairs
   for (genvar pair = 0; pair < N / 2; pair++) begin : g_pair
     lth_eq_cplx_t [POLS-1:0][1:0] pair_bins;
@@ -116,11 +136,11 @@ module lth_eq_filter
         .in_valid     (in_valid),
         .product_valid(valid_q[0]),
         .sum_valid    (valid_q[1]),
-        .exchange     (exchange),
+        .in_exchange  (exchange),
         .in_bins      (pair_bins),
-        .write_enable (adapt_filter_write),
-        .write_bin    (adapt_filter_write_bin),
-        .write_taps   (adapt_filter_write_taps),
+        .write_enable (write_q),
+        .write_bin    (write_bin_q),
+        .write_taps   (write_taps_q),
         .out_bins     (pair_out)
     );
   end

@@ -1,9 +1,9 @@
 // Filter and fold of one bin pair. Bins K and K + N/2 arrive at positions 2i
-// and 2i + 1 of the forward output. Their eight tap products are registered,
-// summed into each output polarization and rounded, then saturated. The bin
-// pair keeps its taps in an active and an idle register. Writes go to the
-// idle one, and a swap exchanges the two before the first beat that needs it,
-// so the products never wait for a bank select.
+// and 2i + 1 of the forward output and are registered. Their eight tap
+// products are registered next, then summed into each output polarization,
+// rounded and saturated. The taps sit in an active and an idle register, and a
+// swap exchanges the two before the first beat that needs it, so the products
+// never wait for a bank select.
 module lth_eq_filter_bin
   import lth_eq_pkg::*;
 #(
@@ -17,7 +17,7 @@ module lth_eq_filter_bin
     input  logic                            in_valid,
     input  logic                            product_valid,
     input  logic                            sum_valid,
-    input  logic                            exchange,
+    input  logic                            in_exchange,
     input  lth_eq_cplx_t [   POLS-1:0][1:0] in_bins,
     input  logic                            write_enable,
     input  logic         [  BIN_W-1:0]      write_bin,
@@ -69,6 +69,26 @@ module lth_eq_filter_bin
 
   localparam pair_taps_t IDENTITY = identity_taps();
 
+  // Input register. The exchange is registered with the bins, so the banks
+  // change one cycle after the filter decides, as the beats do. Each bin pair
+  // keeps its own copy, because one flop could not drive every bank register.
+  lth_eq_cplx_t [POLS-1:0][1:0] bins_q;
+  logic exchange;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      bins_q <= in_bins;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exchange <= 1'b0;
+    end else begin
+      exchange <= in_exchange;
+    end
+  end
+
   // Banks. A write in the cycle of an exchange goes with the idle taps into
   // the active register.
   pair_taps_t active_q;
@@ -114,7 +134,7 @@ module lth_eq_filter_bin
           lth_eq_cplx_t bin;
 
           tap = active_q[half][p*POLS+q];
-          bin = in_bins[q][half];
+          bin = bins_q[q][half];
           product_re[p][q][half] = PRODUCT_W'(tap.re) * PRODUCT_W'(bin.re) -
               PRODUCT_W'(tap.im) * PRODUCT_W'(bin.im);
           product_im[p][q][half] = PRODUCT_W'(tap.re) * PRODUCT_W'(bin.im) +
@@ -125,37 +145,34 @@ module lth_eq_filter_bin
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
+    if (product_valid) begin
       product_re_q <= product_re;
       product_im_q <= product_im;
     end
   end
 
-  // Fold and rounding
-  logic signed [POLS-1:0][ROUNDED_W-1:0] rounded_re_q;
-  logic signed [POLS-1:0][ROUNDED_W-1:0] rounded_im_q;
+  // Fold, rounding and saturation
+  logic signed [POLS-1:0][ROUNDED_W-1:0] rounded_re;
+  logic signed [POLS-1:0][ROUNDED_W-1:0] rounded_im;
 
-  always_ff @(posedge clk) begin
-    if (product_valid) begin
-      for (int p = 0; p < POLS; p++) begin
-        sum_t sum_re;
-        sum_t sum_im;
+  always_comb begin
+    for (int p = 0; p < POLS; p++) begin
+      sum_t sum_re;
+      sum_t sum_im;
 
-        sum_re = sum_t'(1) <<< (SHIFT - 1);
-        sum_im = sum_t'(1) <<< (SHIFT - 1);
-        for (int q = 0; q < POLS; q++) begin
-          for (int half = 0; half < 2; half++) begin
-            sum_re = sum_re + SUM_W'(product_re_q[p][q][half]);
-            sum_im = sum_im + SUM_W'(product_im_q[p][q][half]);
-          end
+      sum_re = sum_t'(1) <<< (SHIFT - 1);
+      sum_im = sum_t'(1) <<< (SHIFT - 1);
+      for (int q = 0; q < POLS; q++) begin
+        for (int half = 0; half < 2; half++) begin
+          sum_re = sum_re + SUM_W'(product_re_q[p][q][half]);
+          sum_im = sum_im + SUM_W'(product_im_q[p][q][half]);
         end
-        rounded_re_q[p] <= ROUNDED_W'(sum_re >>> SHIFT);
-        rounded_im_q[p] <= ROUNDED_W'(sum_im >>> SHIFT);
       end
+      rounded_re[p] = ROUNDED_W'(sum_re >>> SHIFT);
+      rounded_im[p] = ROUNDED_W'(sum_im >>> SHIFT);
     end
   end
 
-  // Saturation
   localparam logic signed [ROUNDED_W-1:0] OUT_MAX = ROUNDED_W'((1 << (FFT_W - 1)) - 1);
   localparam logic signed [ROUNDED_W-1:0] OUT_MIN = -ROUNDED_W'(1 << (FFT_W - 1));
 
@@ -175,8 +192,8 @@ module lth_eq_filter_bin
   always_ff @(posedge clk) begin
     if (sum_valid) begin
       for (int p = 0; p < POLS; p++) begin
-        out_bins[p].re <= saturate(rounded_re_q[p]);
-        out_bins[p].im <= saturate(rounded_im_q[p]);
+        out_bins[p].re <= saturate(rounded_re[p]);
+        out_bins[p].im <= saturate(rounded_im[p]);
       end
     end
   end

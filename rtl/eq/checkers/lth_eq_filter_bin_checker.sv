@@ -6,6 +6,7 @@ module lth_eq_filter_bin_checker
 ) (
     input logic              clk,
     input logic              rst_n,
+    input logic              in_exchange,
     input logic              exchange,
     input logic              write_hit,
     input logic [TAPS_W-1:0] active_taps,
@@ -14,6 +15,13 @@ module lth_eq_filter_bin_checker
 );
 
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
+  // The banks exchange one cycle after the filter asks, as the beats arrive
+  a_exchange_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) in_exchange |=> exchange);
+
+  a_no_exchange_unasked :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_exchange |=> !exchange);
+
   // The taps in use change only when the banks exchange
   a_active_held :
   assert property (@(posedge clk) disable iff (!rst_n) !exchange |=> $stable(active_taps));
@@ -37,6 +45,7 @@ endmodule
 bind lth_eq_filter_bin lth_eq_filter_bin_checker u_filter_bin_checker (
     .clk         (clk),
     .rst_n       (rst_n),
+    .in_exchange (in_exchange),
     .exchange    (exchange),
     .write_hit   (write_hit),
     .active_taps (active_q),

@@ -18,7 +18,10 @@ module lth_eq_filter_checker
     input logic         [ BEAT_W-1:0] beat_count,
     input logic                       swap_armed,
     input logic                       swap_taken,
-    input logic                       exchange
+    input logic                       exchange,
+    input logic                       bank_write,
+    input logic         [  BIN_W-1:0] bank_write_bin,
+    input lth_eq_ftap_t [FILTERS-1:0] bank_write_taps
 );
 
   // Valid and mark of the beats that entered since reset
@@ -73,7 +76,9 @@ module lth_eq_filter_checker
   end
 
   /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
-  // A new bank is read from the armed beat on, and never while it is written
+  // A new bank is read from the armed beat on, and never while it is written.
+  // The bins take the beat, the exchange and the writes one cycle late, so the
+  // checks at the filter's input hold for the banks too.
   a_new_bank_at_armed_beat :
   assert property (@(posedge clk) disable iff (!rst_n) reaches_armed |-> exchanged);
 
@@ -85,6 +90,24 @@ module lth_eq_filter_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       exchange |-> (adapt_filter_swap ? adapt_filter_swap_beat : armed_beat) == next_beat &&
       (pending || adapt_filter_swap));
+
+  a_write_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_filter_write |=> bank_write);
+
+  a_write_bin_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adapt_filter_write |=> bank_write_bin == $past(
+      adapt_filter_write_bin
+  ));
+
+  a_write_taps_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adapt_filter_write |=> bank_write_taps == $past(
+      adapt_filter_write_taps
+  ));
+
+  a_no_write_unasked :
+  assert property (@(posedge clk) disable iff (!rst_n) !adapt_filter_write |=> !bank_write);
 
   a_valid_latency :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == valid_history[L_FILTER-1]);
@@ -139,5 +162,8 @@ bind lth_eq_filter lth_eq_filter_checker #(
     .beat_count             (beat_q),
     .swap_armed             (armed_q),
     .swap_taken             (swap_taken),
-    .exchange               (exchange)
+    .exchange               (exchange),
+    .bank_write             (write_q),
+    .bank_write_bin         (write_bin_q),
+    .bank_write_taps        (write_taps_q)
 );

@@ -2,7 +2,8 @@
 // beat reads the taps of the last transform whose swap beat it has reached,
 // and a transform takes effect exactly at beat b + U, b being the last beat of
 // its period. The engine's tap values are cut to free values, so the proof
-// follows any data.
+// follows any data. A beat's products read the active bank one cycle after
+// the beat enters, because the bins register the beat and the exchange.
 module bank_swap_formal
   import lth_eq_pkg::*;
 #(
@@ -291,11 +292,28 @@ module bank_swap_formal
     end
   end
 
+  // The tap each beat must read, checked when its products are formed
+  logic read_valid;
+  lth_eq_ftap_t read_tap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+    end else begin
+      read_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_tap <= switching ? next : expected;
+  end
+
   // Properties
   always_comb begin
     if (started && rst_n) begin
-      if (in_valid) begin
-        assert (pair_active[pair] == (switching ? next : expected));
+      if (read_valid) begin
+        assert (u_filter.valid_q[0]);
+        assert (pair_active[pair] == read_tap);
       end
       if (switching) begin
         assert (armed && written);
@@ -327,6 +345,39 @@ module bank_swap_formal
   } period_end_view_t;
 
   period_end_view_t period_ends[1:5];
+
+  // Swap state of the previous cycle, which the bins' banks follow
+  logic bank_open;
+  logic bank_armed;
+  logic bank_written;
+  logic bank_due;
+  logic bank_write;
+  logic bank_exchange;
+  lth_eq_ftap_t bank_next;
+  lth_eq_ftap_t bank_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_open     <= 1'b0;
+      bank_armed    <= 1'b0;
+      bank_written  <= 1'b0;
+      bank_due      <= 1'b0;
+      bank_write    <= 1'b0;
+      bank_exchange <= 1'b0;
+    end else begin
+      bank_open     <= open;
+      bank_armed    <= armed;
+      bank_written  <= written;
+      bank_due      <= u_filter.due_q;
+      bank_write    <= filter_write;
+      bank_exchange <= u_filter.exchange;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bank_next     <= next;
+    bank_expected <= expected;
+  end
 
   assign period_ends[1] = '{u_adapt.end_s1.valid, u_adapt.end_s1.init, u_adapt.end_s1.adapt_h, u_adapt.end_s1.beat};
   assign period_ends[2] = '{u_adapt.end_s2.valid, u_adapt.end_s2.init, u_adapt.end_s2.adapt_h, u_adapt.end_s2.beat};
@@ -412,25 +463,39 @@ module bank_swap_formal
       end
       if (!open) begin
         assert (!armed && !u_filter.armed_q && !u_filter.due_q);
-        assert (pair_active[pair] == expected);
       end
       if (armed) begin
         assert (written);
       end
       if (open && !armed) begin
         assert (!u_filter.armed_q && !u_filter.due_q);
-        assert (pair_active[pair] == expected);
       end
       if (open && armed) begin
         assert (u_filter.armed_q && u_filter.swap_beat_q == swap_beat);
         assert (u_filter.due_q == (filter_beat == swap_beat));
-        assert (pair_active[pair] == (u_filter.due_q ? next : expected));
-        if (!u_filter.due_q) begin
-          assert (pair_idle[pair] == next);
-        end
       end
-      if (open && written && !armed) begin
-        assert (pair_idle[pair] == next);
+
+      // Writes and exchanges in flight to the bins
+      assert (u_filter.write_q == bank_write);
+      if (u_filter.write_q && u_filter.write_bin_q == bin) begin
+        assert (u_filter.write_taps_q[filter] == next);
+      end
+
+      // Banks, one cycle behind the swap state
+      assert (pair_active[pair] == (bank_due ? bank_next : bank_expected));
+      if (bank_open && bank_armed && !bank_due) begin
+        assert (pair_idle[pair] == bank_next);
+      end
+      if (bank_open && bank_written && !bank_armed) begin
+        assert (pair_idle[pair] == bank_next);
+      end
+    end
+  end
+
+  for (genvar index = 0; index < N / 2; index++) begin : g_exchange
+    always_comb begin
+      if (started && rst_n) begin
+        assert (u_filter.g_pair[index].u_bin.exchange == bank_exchange);
       end
     end
   end
