@@ -94,8 +94,10 @@ baselines took 3,961 s together. Every row built and found its text at its
 line, no row timed out, and every unmutated test passed. The closing line was
 ``mutants eq: 29 killed, 1 survived (1 waived with a passing proof), 0 unwaived``.
 A later run in ``.ci/run``, with the clamp functions rewritten and a filter
-whose bins registered their inputs (since taken out), gave the same closing
-line in 871 s on 2 jobs.
+whose bins registered their inputs, gave the same closing line in 871 s on 2
+jobs. When the registered bins came back, only the three filter rows were run
+again (``MUTANTS_ONLY="m07 m08 m09"``, one job), and each was killed with the
+first failure given in the table. The other rows were not run on that RTL.
 
 ======== ==== ====== ======== ===========
 Unit     Rows Killed Survived No verdict
