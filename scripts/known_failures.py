@@ -50,6 +50,14 @@ def test_of(suite, text):
     return " ".join(words[:3]) if len(words) >= 4 and words[3] == "FAIL" else None
 
 
+def split_entry(suite, text):
+    """A case-list line's test part (its form in FORMS) and the failure text that
+    must follow it, such as "FAIL evm_noml_32qam" and "EVM SNR"."""
+    words = text.split()
+    count = len(FORMS[suite].split())
+    return " ".join(words[:count]), " ".join(words[count:])
+
+
 def pass_line(suite, test):
     """Line of a suite's log that says a test ran and passed."""
     return f"PASS {test}" if suite == "perf" else f"{test} PASS"
@@ -79,15 +87,31 @@ def entries():
                     if suite in CASE_LISTS and test_of(suite, fields[1]) not in cases(suite):
                         raise ValueError(f"{where}: {suite} {fields[1]} names no test of "
                                          f"{CASE_LISTS[suite]} as {FORMS[suite]}")
+
+                    # Without its failure text a line would also take a crash,
+                    # a time-out or a mismatch of the same test
+                    if suite in CASE_LISTS and not split_entry(suite, fields[1])[1]:
+                        raise ValueError(f"{where}: {suite} {fields[1]} gives no failure text "
+                                         f"after {FORMS[suite]}")
                     found.append((suite, fields[1]))
         _entries = found
     return _entries
 
 
 def listed(suite, line):
-    """True if a line of the list names the suite and a text the line contains."""
-    return any(known_suite == suite and re.search(re.escape(text) + r"(?!\w)", line)
-               for known_suite, text in entries())
+    """True if a line of the list names the suite and a text the line contains. A
+    case-list line must name the line's test and a failure text that follows it."""
+    for known_suite, text in entries():
+        if known_suite != suite:
+            continue
+        if suite not in CASE_LISTS:
+            if re.search(re.escape(text) + r"(?!\w)", line):
+                return True
+            continue
+        test, failure = split_entry(suite, text)
+        if line.startswith(test + " ") and failure in line[len(test):]:
+            return True
+    return False
 
 
 def stale(suite, lines):

@@ -118,12 +118,16 @@ test:
 		log=$(LOG_DIR)/$$v.$$t.$$s.log; \
 		case " $$failed_builds " in *" $$v "*) echo "TEST $$t seed $$s: FAIL (build $$v)" > $$log; \
 			echo "$$v $$t $$s FAIL build"; continue;; esac; \
-		if timeout $(TIMEOUT) $(BUILD_ROOT)/$$v/Vlth_eq_tb_top +verilator+rand+reset+2 +verilator+seed+$$s \
+		timeout $(TIMEOUT) $(BUILD_ROOT)/$$v/Vlth_eq_tb_top +verilator+rand+reset+2 +verilator+seed+$$s \
 			+TEST=$$t +SEED=$$s $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/eq_top_$${v}_$${t}_$${s}.dat) \
-			> $$log 2>&1 && grep -q "^TEST $$t seed $$s: PASS" $$log; then \
+			> $$log 2>&1; status=$$?; \
+		if [ $$status -eq 0 ] && grep -q "^TEST $$t seed $$s: PASS" $$log; then \
 			echo "$$v $$t $$s PASS"; \
 		else \
-			echo "$$v $$t $$s FAIL"; grep -m1 "^FAIL\|Error\|error" $$log | sed 's/^/  /'; \
+			reason=$$(grep -m1 "^FAIL test=" $$log | sed "s/.* field=//"); \
+			[ -n "$$reason" ] || reason=$$(grep -m1 "Error\|error" $$log); \
+			[ -n "$$reason" ] || reason="exit $$status without a verdict"; \
+			echo "$$v $$t $$s FAIL $$reason"; grep -m1 "^FAIL\|Error\|error" $$log | sed 's/^/  /'; \
 		fi; \
 	done | tee $(LOG_DIR)/summary.txt; \
 	passed=$$(grep -c "^[^ ].* PASS$$" $(LOG_DIR)/summary.txt); \
