@@ -1,10 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it
-and who saw only the requirements and the plan. They worked concrete cases
-through it and reported only faults they could show. A second reading of the
-plan added three more cases (S1 to S3), and a later change of the lock
+The first rows are faults found in the plan before design work, each shown by
+a concrete case worked through the plan against the requirements. A second
+reading of the plan added three more cases (S1 to S3), and a later change of the lock
 detector added S4. A reading of the RTL against the specification before
 release added D1 and D2. The table keeps each failing case,
 its severity, the fix, and the test or run that covers it. A row whose check

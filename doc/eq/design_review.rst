@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan of the equalizer was reviewed before design work by reviewers who
-had no part in it and who saw only the requirements and the plan. They worked
-concrete cases through it and reported only faults they could show (E1 to E5).
+Rows E1 to E5 are faults found in the equalizer's plan before design work,
+each shown by a concrete case worked through the plan against the
+requirements.
 Building the register file against the interface specification added E6 and
 E7, both about rules the specification left open. The table keeps each
 failing case, its severity, the fix, and the test or run that covers it.

@@ -116,6 +116,12 @@ start, the bin counter of each stage of the tap transform, the written bins
 and the swap request. Because a period is at least ``U`` beats, the next period
 end comes only after the filter has taken the swap beat.
 
+A bin pair registers its bins and the bank exchange, so a beat's products
+read the active bank one cycle after the beat enters the filter. The read
+check is made in that cycle against the tap the harness expected when the
+beat entered, and the lemmas on the banks follow the swap state of the
+previous cycle.
+
 Commit
 ------
 

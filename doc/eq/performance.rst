@@ -554,8 +554,8 @@ Test                  Seeds   Figures
 ===================== ======= =========================================================
 
 The figures below were measured with the schedule of `Convergence`_ on the
-build at ``OPT=-O2``, one run per case (``make -C dv/eq/tb run VARIANT=l16
-TEST=<test> SEED=<seed>``). Every static channel and offset case passes, and
+build at ``OPT=-O2``, one run per case (``make -C dv/eq/tb build-perf``, then
+``make -C dv/eq/tb test-perf VARIANTS=l16 TESTS=<test> SEEDS=<seed>``). Every static channel and offset case passes, and
 ``narrow_64qam`` misses its target for the reason given under `Narrowed
 filter`_.
 

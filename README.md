@@ -413,7 +413,7 @@ an earlier run. The target measurements are the `eq_perf` suites of
 | --- | --- |
 | Top-level tests at `LANES = 8` and 16 (`make test`) | 32 of 32 pass bit-true, 66,374 output beats compared: `regs`, `identity`, `static_cma`, `static_rd`, `sw_taps`, `sop_fast`, `gaps`, `reset`, `ntaps_narrow`, `commits`, `ring_ntaps`, `extremes`, `init_status` and the coverage closure tests `cover_saturation`, `cover_tap_change` and `cover_reset_pending` at each size |
 | Top-level test at `LANES = 128` (`make test`) | `short` passes bit-true, 628 output beats compared |
-| Latency, checked on every beat of every top-level and target test (`make test`) | 21 cycles at `LANES = 8`, 25 at 16 and 37 at 128, as the latency table of `doc/eq/architecture.rst` gives them |
+| Latency, checked on every beat of every top-level and target test (`make test`) | 21 cycles at `LANES = 8`, 25 at 16 and 37 at 128, as the latency table of the equalizer architecture document gives them |
 | Identity filter (`make test`) | every output symbol of `identity` equals the even input sample it passes, checked against the driven input beside the model; the model self-test checks the same at every `LANES` from 4 to 128 |
 | Unit testbenches and model self-test (`make test`) | 108 of 108 pass (transforms 12, filter and fold 2, tracker 24 with `norm_long_run` at three sizes, tap engine 10, ingress 9, registers 42, model 9), each against its own reference of the specification |
 | Lint (`make lint`) | clean at `LANES = 8`, 16 and 128 in Verilator and slang |
@@ -471,7 +471,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | Known-failure list | only the top-level, full-width and performance suites and the cover bins can be listed, because a line must name a case in `dv/cpr/tests/cases` or `dv/eq/tests/cases`; a failing unit or model test cannot be listed and fails CI |
 | The tracker copy proof has no simulation form | `copies_tracker` compares two trackers side by side; in simulation only the marked preload is asserted |
 | Equalizer tracking at 500 krad/s | `track_ahead_500k` seed 2 at `LANES = 128` measured 17.289 dB on the static reference and 5.098 dB rotating (12.19 dB lost against 0.5 dB allowed), with 2,499 blocks whose fitted mapping changed. The SNR falls to 0 dB over about 460 blocks, the mapping swaps and the pattern repeats about every 380 blocks, half a turn of the rotation, so the output does not follow the rotation at that rate. A second attempt ran the test's plant and loaded taps on the model's bit-true path, which equals the RTL on every beat, with other link settings: the phase loop's step (`MU_P` 9 to 12) or stopping the taps changed nothing, and probes of `J` showed it turning at most 0.8e-3 rad a beat against the channel's 1.04e-3 at `MU_J = 19`, the largest step of the operating range, until it stalls and the radius-directed decisions slide into the swapped mapping. With the constant-modulus table and `MU_H = 12` the output followed with no swap but lost 2.1 dB (the best figure), and that setting lost 0.31 dB on `track_behind_50k`, over its 0.3 dB. Listed in `dv/eq/tests/known_failures.txt` |
-| Equalizer narrowed filter on 64QAM | `narrow_64qam` loses 1.43 dB against the static target of 1.0 dB after `NTAPS` goes from 33 to 17 on a converged filter, and the real-arithmetic path loses the same (1.429 dB). Before the cut 0.3% of the energy of `h_xx` and `h_yy` and 0.7% of `h_xy` and `h_yx` lies outside the 17 centre taps, which costs 1.54 dB at once, and the taps recover only slowly (1.54, 1.45, 1.38 and 1.37 dB by quarter of the 128-block window). An ideal 17-tap filter was estimated outside the repository to lose only 0.014 dB, so the miss is the slow recovery after the cut, not the tap count. The first attempt measured 1.38 dB with a shorter schedule. Listed in `dv/eq/tests/known_failures.txt` |
+| Equalizer narrowed filter on 64QAM | `narrow_64qam` loses 1.43 dB against the static target of 1.0 dB after `NTAPS` goes from 33 to 17 on a converged filter, and the real-arithmetic path loses the same (1.429 dB). Before the cut 0.3% of the energy of `h_xx` and `h_yy` and 0.7% of `h_xy` and `h_yx` lies outside the 17 centre taps, which costs 1.54 dB at once, and the taps recover only slowly (1.54, 1.45, 1.38 and 1.37 dB by quarter of the 128-block window). The taps recover slowly after the cut. The loss of a fully adapted 17-tap filter has not been measured, so whether the tap count alone would meet the target is open. The first attempt measured 1.38 dB with a shorter schedule. Listed in `dv/eq/tests/known_failures.txt` |
 | The equalizer runs one bit-true top-level test at `LANES = 128` | Verilator turns the fully parallel 512-point transforms into about 410 MB of C++, and the build compiles each generated file on its own (`--output-groups 0`): 1,315 CPU seconds and 2.2 GB at peak, about 20 minutes of wall time on a loaded machine. The binary runs about 140 beats a CPU second with the model in lockstep, so `make test` runs `short` (628 beats) and the three tracking rows at that size. Only those runs simulate a size at which the gradient samples start inside the previous beat's half of the block (`LANES = 32` on) |
 | Equalizer synthesis | `make synth-eq` has no figures. In its one run, on a machine loaded by other jobs, abc took from 4 s to over 45 minutes on transform butterflies of the same size, and over 77 minutes on a filter bin pair at 128 lanes, so no job reached timing and the runs were stopped. The whole top at `LANES = 8` maps 16 distinct bin pairs. The latency table is that of the RTL (37 cycles at 128 lanes, under the limit of 40), but it has no timing figure. At 128 lanes the filter's bank exchange drives about 147,000 bank flops from one beat compare, and the tracker's `J` register feeds every lane's multipliers, with no timing figure for either. The flow maps multiplies with `-booth`, which may be why the constant twiddle products take so long in abc; this was not checked |
 | Equalizer layout of one filter bin pair (`make pnr-eq_filter_bin`) | not finished after two attempts. The second, on a version of the RTL with registered bin inputs that was taken out again because the bank-swap proof did not follow its extra cycle, gave 87,950 cells (10,562 um2), a WC setup slack of +24.5 ps after clock tree synthesis and -1.41 ps after global routing (from `bins_q[22]` to `product_re_q[308]`). Its detailed route reached 15.2 GB at 30% of the first iteration and was stopped to leave memory for CI. The first attempt, on the earlier RTL, measured -2.95 ps after global routing and was stopped in detailed routing when the machine ran out of memory |
