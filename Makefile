@@ -47,30 +47,31 @@ ci:
 	echo "ci: every part passed"; \
 	cat $(BUILD_DIR)/closing.txt
 
-lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-eq-,$(EQ_LANES))
+LINT_TARGETS := $(addprefix lint-,$(BUILDS)) $(addprefix lint-eq-,$(EQ_LANES))
+
+lint: $(LINT_TARGETS)
 
 # Size casts on parameterized widths are needed in some builds and redundant in
 # others, so slang's useless-cast warning is off.
 SLANG_WAIVERS := -Wno-useless-cast
 
-$(addprefix lint-,$(BUILDS)): lint-%:
+# Verilator and slang on one top. Arguments: log name, waivers, file lists,
+# top and parameters
+define lint_recipe
 	@mkdir -p $(BUILD_DIR)/lint
-	verilator --lint-only -Wall rtl/cpr/lint/waivers.vlt -f $(RTL_F) -f $(CHECKERS_F) \
-		--top-module lth_cpr $(addprefix -G,$(params_$*))
-	set -o pipefail; slang --quiet -Wextra $(SLANG_WAIVERS) -f $(RTL_F) -f $(CHECKERS_F) --top lth_cpr \
-		$(addprefix -G ,$(params_$*)) 2>&1 | tee $(BUILD_DIR)/lint/slang-$*.log
-	@! grep -q "warning:" $(BUILD_DIR)/lint/slang-$*.log
-	@echo "lint-$*: clean"
+	verilator --lint-only -Wall $(2) $(addprefix -f ,$(3)) --top-module $(4) $(addprefix -G,$(5))
+	set -o pipefail; slang --quiet -Wextra $(SLANG_WAIVERS) $(addprefix -f ,$(3)) --top $(4) \
+		$(addprefix -G ,$(5)) 2>&1 | tee $(BUILD_DIR)/lint/slang-$(1).log
+	@! grep -q "warning:" $(BUILD_DIR)/lint/slang-$(1).log
+	@echo "lint-$(1): clean"
+endef
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	$(call lint_recipe,$*,rtl/cpr/lint/waivers.vlt,$(RTL_F) $(CHECKERS_F),lth_cpr,$(params_$*))
 
 # The equalizer at each LANES that its tests use
 $(addprefix lint-eq-,$(EQ_LANES)): lint-eq-%:
-	@mkdir -p $(BUILD_DIR)/lint
-	verilator --lint-only -Wall rtl/eq/lint/waivers.vlt -f $(EQ_RTL_F) -f $(EQ_CHECKERS_F) \
-		--top-module lth_eq -GLANES=$*
-	set -o pipefail; slang --quiet -Wextra $(SLANG_WAIVERS) -f $(EQ_RTL_F) -f $(EQ_CHECKERS_F) --top lth_eq \
-		-G LANES=$* 2>&1 | tee $(BUILD_DIR)/lint/slang-eq-$*.log
-	@! grep -q "warning:" $(BUILD_DIR)/lint/slang-eq-$*.log
-	@echo "lint-eq-$*: clean"
+	$(call lint_recipe,eq-$*,rtl/eq/lint/waivers.vlt,$(EQ_RTL_F) $(EQ_CHECKERS_F),lth_eq,LANES=$*)
 
 ELAB_TARGETS := $(addprefix elab-,$(BUILDS)) $(addprefix elab-eq-,$(EQ_LANES))
 
