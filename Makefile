@@ -32,16 +32,20 @@ all: ci
 # Every part runs even when an earlier one fails, and ci fails if any did.
 # The test runner's closing line is repeated last, so that it closes the log.
 # The mutants need no full-width build, so they run beside the test suites,
-# which spend most of their time waiting on the full-width compiles.
-# Yosys peaks at about 14 GB elaborating the equalizer at LANES = 128, so that
-# run has the machine to itself.
+# which spend most of their time waiting on the full-width compiles. Lint and
+# elaboration run inside the test pool on the cores that its long builds
+# leave idle. The pool lists each one that ended clean, and one missing from
+# that list fails ci. Yosys peaks at about 14 GB elaborating the equalizer at
+# LANES = 128, so the pool runs it beside one full-width build at most.
 CI_MUTANT_ROWS ?= $(shell echo $$(( $(JOBS) / 4 > 1 ? $(JOBS) / 4 : 1 )))
+CI_CHECKS = $(LINT_TARGETS) $(ELAB_TARGETS)
 
 ci:
 	@failed=""; \
-	$(MAKE) -j$(JOBS) lint $(filter-out elab-eq-128,$(ELAB_TARGETS)) || failed="$$failed lint-elab"; \
-	$(MAKE) elab-eq-128 || failed="$$failed elab-eq-128"; \
-	MUTANTS_JOBS=$(CI_MUTANT_ROWS) $(MAKE) -k -j2 test mutants || failed="$$failed test-mutants"; \
+	POOL_CHECKS="$(CI_CHECKS)" MUTANTS_JOBS=$(CI_MUTANT_ROWS) $(MAKE) -k -j2 test mutants || failed="$$failed test-mutants"; \
+	for check in $(CI_CHECKS); do \
+	  grep -qx "$$check" $(BUILD_DIR)/checks.txt 2>/dev/null || { failed=" lint-elab$$failed"; break; }; \
+	done; \
 	$(MAKE) -k -j2 coverage formal || failed="$$failed coverage-formal"; \
 	if [ -n "$$failed" ]; then echo "ci: failed in$$failed"; exit 1; fi; \
 	echo "ci: every part passed"; \

@@ -5,6 +5,9 @@
 # than it names FAIL lines. A failing test passes the run only when a line of
 # a block's dv/*/tests/known_failures.txt names its suite and a text its FAIL line contains,
 # and a listed test that ran and passed fails the run until its line is removed.
+# POOL_CHECKS names top-level lint and elaboration targets to run in the pool as
+# well, one core each, and each one that ends clean is listed in
+# BUILD_DIR/checks.txt.
 # Usage: scripts/run_tests.sh BUILD_DIR JOBS
 set -uo pipefail
 build=$(realpath -m "${1:-build}")
@@ -22,6 +25,7 @@ wide_builds=${WIDE_BUILDS:-4}
 slots=${POOL_SLOTS:-$(( jobs * 3 / 2 ))}
 wide=$build/wide
 mkdir -p "$build/logs"
+rm -f "$build/checks.txt"
 
 # A list line with a misspelt suite or test would hide the failure it stands
 # for, so the list is checked before anything runs
@@ -83,6 +87,14 @@ entries=(
   "eq_model - 1 dv/eq/model test"
 )
 
+# Lint and elaboration fill the cores that the pool leaves idle, so they come
+# last. Yosys needs about 14 GB for the equalizer at LANES = 128, so that run
+# starts only when at most one full-width build is running, and holds back the
+# rest until it ends.
+for target in ${POOL_CHECKS:-}; do
+  entries+=("${target%%-*}:${target#*-} - 1 . $target")
+done
+
 run_suite() {
   local name=$1 dir=$4 target=$5
   shift 5
@@ -100,6 +112,7 @@ run_suite() {
   local wide_root=$wide
   [[ "$dir" == dv/eq/* ]] && wide_root=$wide/eq
   case "$name" in
+    lint:* | elab:*) make -C "$dir" "$target" BUILD_DIR="$build" >"$log" 2>&1 ;;
     build:*) make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide_root" JOBS="$wide_jobs" >"$log" 2>&1 ;;
     top_wide:* | eq_top_wide:* | eq_perf:*)
       make -C "$dir" "$target" "${args[@]}" BUILD_ROOT="$wide_root" LOG_DIR="$build/$tag" PREBUILT=1 >"$log" 2>&1
@@ -120,6 +133,7 @@ only=${ONLY:-}
 declare -A state=() cores=() job_of=()
 used=0
 wide_running=0
+heavy_running=0
 for entry in "${entries[@]}"; do
   read -r name _ <<<"$entry"
   state[$name]=waiting
@@ -140,7 +154,11 @@ while :; do
     if [ "$used" -gt 0 ] && [ $((used + need)) -gt "$slots" ]; then
       continue
     fi
-    if [[ "$name" == build:*l128* ]] && [ "$wide_running" -ge "$wide_builds" ]; then
+    if [[ "$name" == build:*l128* ]]; then
+      [ "$wide_running" -ge "$wide_builds" ] && continue
+      [ "$heavy_running" -gt 0 ] && [ "$wide_running" -ge 1 ] && continue
+    fi
+    if [ "$name" = elab:eq-128 ] && [ "$wide_running" -gt 1 ]; then
       continue
     fi
     # shellcheck disable=SC2086
@@ -150,6 +168,7 @@ while :; do
     state[$name]=running
     used=$((used + need))
     [[ "$name" == build:*l128* ]] && wide_running=$((wide_running + 1))
+    [ "$name" = elab:eq-128 ] && heavy_running=1
     echo "start $name at $SECONDS s"
   done
   [ "$used" -gt 0 ] || break
@@ -158,6 +177,7 @@ while :; do
   state[$name]=ended
   used=$((used - cores[$name]))
   [[ "$name" == build:*l128* ]] && wide_running=$((wide_running - 1))
+  [ "$name" = elab:eq-128 ] && heavy_running=0
   echo "end $name at $SECONDS s"
 done
 
@@ -189,6 +209,20 @@ for entry in "${entries[@]}"; do
       echo "$name: built (${seconds:-?} s)"
     else
       echo "$name: build failed (exit ${status:-none}); last lines of its log:"
+      tail -n 15 "$log" | sed 's/^/  /'
+      failed=$((failed + 1))
+      unexpected=$((unexpected + 1))
+    fi
+    continue
+  fi
+
+  # Lint and elaboration pass on their exit status alone
+  if [ "$suite" = lint ] || [ "$suite" = elab ]; then
+    if [ "${status:-1}" -eq 0 ]; then
+      echo "$name: clean (${seconds:-?} s)"
+      echo "$suite-${name#*:}" >>"$build/checks.txt"
+    else
+      echo "$name: failed (exit ${status:-none}); last lines of its log:"
       tail -n 15 "$log" | sed 's/^/  /'
       failed=$((failed + 1))
       unexpected=$((unexpected + 1))
