@@ -89,8 +89,8 @@ entries=(
 
 # Lint and elaboration fill the cores that the pool leaves idle, so they come
 # last. Yosys needs about 14 GB for the equalizer at LANES = 128, so that run
-# starts only when at most one full-width build is running, and holds back the
-# rest until it ends.
+# starts only when at most one full-width build and no other lint or
+# elaboration is running, and holds those back until it ends.
 for target in ${POOL_CHECKS:-}; do
   entries+=("${target%%-*}:${target#*-} - 1 . $target")
 done
@@ -134,6 +134,7 @@ declare -A state=() cores=() job_of=()
 used=0
 wide_running=0
 heavy_running=0
+checks_running=0
 for entry in "${entries[@]}"; do
   read -r name _ <<<"$entry"
   state[$name]=waiting
@@ -158,8 +159,9 @@ while :; do
       [ "$wide_running" -ge "$wide_builds" ] && continue
       [ "$heavy_running" -gt 0 ] && [ "$wide_running" -ge 1 ] && continue
     fi
-    if [ "$name" = elab:eq-128 ] && [ "$wide_running" -gt 1 ]; then
-      continue
+    if [[ "$name" == lint:* || "$name" == elab:* ]]; then
+      [ "$heavy_running" -gt 0 ] && continue
+      [ "$name" = elab:eq-128 ] && { [ "$wide_running" -gt 1 ] || [ "$checks_running" -gt 0 ]; } && continue
     fi
     # shellcheck disable=SC2086
     run_suite $entry &
@@ -169,6 +171,7 @@ while :; do
     used=$((used + need))
     [[ "$name" == build:*l128* ]] && wide_running=$((wide_running + 1))
     [ "$name" = elab:eq-128 ] && heavy_running=1
+    [[ "$name" == lint:* || "$name" == elab:* ]] && checks_running=$((checks_running + 1))
     echo "start $name at $SECONDS s"
   done
   [ "$used" -gt 0 ] || break
@@ -178,6 +181,7 @@ while :; do
   used=$((used - cores[$name]))
   [[ "$name" == build:*l128* ]] && wide_running=$((wide_running - 1))
   [ "$name" = elab:eq-128 ] && heavy_running=0
+  [[ "$name" == lint:* || "$name" == elab:* ]] && checks_running=$((checks_running - 1))
   echo "end $name at $SECONDS s"
 done
 
