@@ -45,7 +45,7 @@ entries=(
   "build:eq_l128 - $wide_share dv/eq/tb build VARIANT=l128"
   "eq_fft - 2 dv/eq/unit/fft test"
   "build:l128_noml - $wide_share dv/cpr/tb build VARIANT=l128_noml"
-  "build:eq_perf - 1 dv/eq/tb build-perf"
+  "build:eq_perf - $wide_share dv/eq/tb build-perf"
   "build:l128_nocross - $wide_share dv/cpr/tb build VARIANT=l128_nocross"
   "build:l128_notrk - $wide_share dv/cpr/tb build VARIANT=l128_notrk"
   "perf:ber build:l128 1 dv/cpr/perf test BUILDS=default TESTS=^(ber|slips)_"
