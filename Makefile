@@ -42,6 +42,7 @@ CI_CHECKS = $(LINT_TARGETS) $(ELAB_TARGETS)
 
 ci:
 	@failed=""; \
+	rm -f $(BUILD_DIR)/checks.txt; \
 	POOL_CHECKS="$(CI_CHECKS)" MUTANTS_JOBS=$(CI_MUTANT_ROWS) $(MAKE) -k -j2 test mutants || failed="$$failed test-mutants"; \
 	for check in $(CI_CHECKS); do \
 	  grep -qx "$$check" $(BUILD_DIR)/checks.txt 2>/dev/null || { failed=" lint-elab$$failed"; break; }; \
