@@ -1,7 +1,7 @@
 // Monitors of the tracker output. Adder trees sum each beat's power, cross
 // term and squared ring distance over the lanes, and the block accumulators add
 // the beat sums until a beat ends a block of 2**MON_BLOCK beats. The block's
-// totals are then scaled over two cycles and presented together with a pulse.
+// totals are then scaled and held to 32 bits over two cycles and presented with a pulse.
 module lth_eq_monitor
   import lth_eq_pkg::*;
   import lth_eq_tracker_pkg::*;
@@ -228,22 +228,30 @@ module lth_eq_monitor
     end
   end
 
-  // Scaling of power and error, magnitude sum of the cross term
+  // Scaling and limit of power and error, magnitude sum of the cross term
   logic scaled_valid;
   logic [POLS-1:0][CNT_W-1:0] scaled_pow;
   logic [POLS-1:0][CNT_W-1:0] scaled_err;
   logic [XCORR_ACC_W:0] scaled_xcorr_sum;
   monitor_cfg_t scaled_cfg;
   logic [XCORR_ACC_W:0] xcorr_magnitude[2];
-  /* verilator lint_off UNUSEDSIGNAL */  // the scaled results fit 32 bits
   logic [POLS-1:0][POW_ACC_W-1:0] pow_shifted;
   logic [POLS-1:0][ERR_ACC_W-1:0] err_shifted;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [POLS-1:0][CNT_W-1:0] pow_limited;
+  logic [POLS-1:0][CNT_W-1:0] err_limited;
 
   always_comb begin
     for (int pol = 0; pol < POLS; pol++) begin
       pow_shifted[pol] = total_pow[pol] >> total_cfg.block;
       err_shifted[pol] = total_err[pol] >> (ERR_SCALE + int'(total_cfg.block));
+      pow_limited[pol] = pow_shifted[pol][CNT_W-1:0];
+      err_limited[pol] = err_shifted[pol][CNT_W-1:0];
+      if (|pow_shifted[pol][POW_ACC_W-1:CNT_W]) begin
+        pow_limited[pol] = '1;
+      end
+      if (|err_shifted[pol][ERR_ACC_W-1:CNT_W]) begin
+        err_limited[pol] = '1;
+      end
     end
     for (int part = 0; part < 2; part++) begin
       if (total_xcorr[part] < 0) begin
@@ -265,8 +273,8 @@ module lth_eq_monitor
   always_ff @(posedge clk) begin
     if (total_valid) begin
       for (int pol = 0; pol < POLS; pol++) begin
-        scaled_pow[pol] <= pow_shifted[pol][CNT_W-1:0];
-        scaled_err[pol] <= err_shifted[pol][CNT_W-1:0];
+        scaled_pow[pol] <= pow_limited[pol];
+        scaled_err[pol] <= err_limited[pol];
       end
       scaled_xcorr_sum <= xcorr_magnitude[0] + xcorr_magnitude[1];
       scaled_cfg <= total_cfg;
@@ -275,8 +283,19 @@ module lth_eq_monitor
 
   // Results, held until the next block ends
   logic [XCORR_ACC_W:0] xcorr_shifted;
+  logic xcorr_over;
+  logic [CNT_W-1:0] xcorr_limited;
+  logic xcorr_above;
 
   assign xcorr_shifted = scaled_xcorr_sum >> scaled_cfg.block;
+  assign xcorr_over = |xcorr_shifted[XCORR_ACC_W:CNT_W];
+  assign xcorr_limited = xcorr_over ? '1 : xcorr_shifted[CNT_W-1:0];
+
+  // We compare the low bits beside the overflow test rather than the limited
+  // value, so the limit's mux stays out of the compare path. A limited value
+  // is above every threshold but the largest.
+  assign xcorr_above = xcorr_over ? ~&scaled_cfg.threshold :
+      xcorr_shifted[CNT_W-1:0] > scaled_cfg.threshold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,12 +306,11 @@ module lth_eq_monitor
       monitor_regs_xcorr <= '0;
     end else begin
       monitor_regs_valid <= scaled_valid;
-      monitor_regs_xcorr_high <= scaled_valid &&
-          xcorr_shifted > (XCORR_ACC_W + 1)'(scaled_cfg.threshold);
+      monitor_regs_xcorr_high <= scaled_valid && xcorr_above;
       if (scaled_valid) begin
         monitor_regs_pow   <= scaled_pow;
         monitor_regs_err   <= scaled_err;
-        monitor_regs_xcorr <= CNT_W'(xcorr_shifted);
+        monitor_regs_xcorr <= xcorr_limited;
       end
     end
   end

@@ -21,7 +21,8 @@ RTL := $(ROOT)/rtl/eq/lth_eq_pkg.sv \
 	$(ROOT)/rtl/eq/lth_eq_pol_tracker.sv
 CHECKERS := $(ROOT)/rtl/common/checkers/lth_delay_mem_checker.sv \
 	$(ROOT)/rtl/eq/checkers/lth_eq_pol_tracker_checker.sv \
-	$(ROOT)/rtl/eq/checkers/lth_eq_tracker_loop_checker.sv
+	$(ROOT)/rtl/eq/checkers/lth_eq_tracker_loop_checker.sv \
+	$(ROOT)/rtl/eq/checkers/lth_eq_monitor_checker.sv
 TB := $(CURDIR)/lth_eq_pol_tracker_tb.sv
 MODEL := $(CURDIR)/tracker_model.cpp
 WAIVERS := $(ROOT)/rtl/eq/lint/waivers.vlt

@@ -27,6 +27,10 @@ module lth_eq_pol_tracker_tb #(
   // Monitor results are read LATENCY + 16 cycles after the block's last beat entered the block
   localparam int MONITOR_BOUND = L_ROTATE + 16;
   localparam longint J_UNIT = 64'sd1 <<< 32;
+  localparam longint RESULT_MAX = (64'sd1 <<< 32) - 1;
+  // Beats of full-scale input in one block, enough to take every monitor sum
+  // past 2**32 at four lanes
+  localparam int SATURATION_BEATS = 8192;
 
   // Operating point of the norm run, from the interface specification's
   // Tracker loop: the smallest MU_J of the range and its norm bound B
@@ -129,6 +133,7 @@ module lth_eq_pol_tracker_tb #(
   int reset_period;
   bit signal_cm;
   bit signal_qam;
+  bit same_pols;
   real qam_gain;
   real qam_sigma;
   real chan_angle;
@@ -380,8 +385,13 @@ module lth_eq_pol_tracker_tb #(
       end else begin
         zx_re = random_component(amp);
         zx_im = random_component(amp);
-        zy_re = random_component(amp);
-        zy_im = random_component(amp);
+        if (same_pols) begin
+          zy_re = zx_re;
+          zy_im = zx_im;
+        end else begin
+          zy_re = random_component(amp);
+          zy_im = random_component(amp);
+        end
       end
       in_z[0][lane].re = FFT_W'(zx_re);
       in_z[0][lane].im = FFT_W'(zx_im);
@@ -599,9 +609,7 @@ module lth_eq_pol_tracker_tb #(
     end
   endtask
 
-  task automatic run_test(string name, int beats);
-    int beats_left;
-    int idle;
+  task automatic start_test(string name, int beats);
     test_name = name;
     test_errors = 0;
     test_checks = 0;
@@ -613,6 +621,49 @@ module lth_eq_pol_tracker_tb #(
     high_seen = 0;
     marks_seen = 0;
     reset_all();
+  endtask
+
+  task automatic finish_test();
+    if (test_errors == 0) begin
+      tests_passed++;
+      $display("PASS: %s", test_name);
+    end else begin
+      tests_failed++;
+      $display("FAIL: %s (%0d errors)", test_name, test_errors);
+    end
+  endtask
+
+  // Idle cycles that let every beat in flight come out
+  task automatic drain_outputs();
+    in_valid = 1'b0;
+    in_mark  = 1'b0;
+    repeat (40) begin
+      check_outputs();
+      @(negedge clk);
+      cycle++;
+    end
+  endtask
+
+  // Beats after one commit of in_cfg, taken by the first of them, and the
+  // cycles that drain them
+  task automatic run_committed(int beats);
+    int beats_left;
+    commit_armed = 1'b1;
+    commit_wait  = 0;
+    beats_left   = beats;
+    while (beats_left > 0) begin
+      check_outputs();
+      drive_cycle(beats_left);
+      @(negedge clk);
+      cycle++;
+    end
+    drain_outputs();
+  endtask
+
+  task automatic run_test(string name, int beats);
+    int beats_left;
+    int idle;
+    start_test(name, beats);
     beats_left = beats;
     while (beats_left > 0) begin
       // Reset with beats in flight: none of them may come out afterwards
@@ -638,26 +689,14 @@ module lth_eq_pol_tracker_tb #(
         cycle++;
       end
     end
-    in_valid = 1'b0;
-    in_mark  = 1'b0;
-    repeat (40) begin
-      check_outputs();
-      @(negedge clk);
-      cycle++;
-    end
+    drain_outputs();
     check_int("output beats", beats_out, beats_in);
     check_int("engine beats", beats_engine, beats_in);
     check_int("monitor blocks", blocks_out, blocks_in);
     $display(
         "INFO: %s %0d beats, %0d marks, %0d blocks, %0d beats with saturated output, %0d J clamps, %0d xcorr pulses, %0d checks",
         name, beats_in, marks_seen, blocks_in, out_sat_seen, j_sat_seen, high_seen, test_checks);
-    if (test_errors == 0) begin
-      tests_passed++;
-      $display("PASS: %s", name);
-    end else begin
-      tests_failed++;
-      $display("FAIL: %s (%0d errors)", name, test_errors);
-    end
+    finish_test();
   endtask
 
   task automatic set_test(int idle, int long_idle, int amp, int mode, int commit, bit cm);
@@ -668,6 +707,7 @@ module lth_eq_pol_tracker_tb #(
     commit_percent = commit;
     signal_cm = cm;
     signal_qam = 1'b0;
+    same_pols = 1'b0;
     norm_bound = 0.0;
     reset_period = 0;
   endtask
@@ -751,14 +791,15 @@ module lth_eq_pol_tracker_tb #(
         run_test(name, test_beats);
       end
       // The norm bound at the smallest MU_J of the operating range. It runs
-      // last, so that leaving it out keeps the other tests' stimulus.
+      // after the regular tests, so that leaving it out keeps their stimulus,
+      // and the saturation run comes last to keep the norm run's.
       if (norm_beats > 0) begin
         run_norm_long(norm_beats);
       end
+      run_saturation();
     end else begin
       // Long run with one commit at a fixed step
       set_test(10, 0, 0, 2, 0, 1'b1);
-      test_name = "long";
       run_long(beats);
     end
     $display("DONE: %0d passed, %0d failed", tests_passed, tests_failed);
@@ -768,37 +809,12 @@ module lth_eq_pol_tracker_tb #(
   // The constant-modulus run with one commit at the start, reporting the
   // largest deviation of |a|**2 + |b|**2 from 1 and the final monitor error
   task automatic run_long(int beats);
-    int  beats_left;
     real theta;
     real mix;
-    test_errors = 0;
-    test_checks = 0;
-    norm_dev_max = 0.0;
-    norm_dev_settled = 0.0;
-    settle_beats = beats / 2;
-    j_sat_seen = 0;
-    out_sat_seen = 0;
-    high_seen = 0;
-    marks_seen = 0;
-    reset_all();
+    start_test("long", beats);
     in_cfg = random_cfg();
     in_cfg.mon_block = 4'd10;
-    commit_armed = 1'b1;
-    commit_wait = 0;
-    beats_left = beats;
-    while (beats_left > 0) begin
-      check_outputs();
-      drive_cycle(beats_left);
-      @(negedge clk);
-      cycle++;
-    end
-    in_valid = 1'b0;
-    in_mark  = 1'b0;
-    repeat (40) begin
-      check_outputs();
-      @(negedge clk);
-      cycle++;
-    end
+    run_committed(beats);
     check_int("output beats", beats_out, beats_in);
     check_int("monitor blocks", blocks_out, blocks_in);
     // Crosstalk of J times the channel: power of the weaker over the stronger path
@@ -808,35 +824,18 @@ module lth_eq_pol_tracker_tb #(
         "INFO: long MU_J %0d, %0d beats, %0d checks, max | |a|^2+|b|^2 - 1 | = %0.3e (%0.3e over the second half), final MON_ERR %0d %0d, crosstalk %0.1f dB, %0d J clamps",
         fixed_mu_j, beats_in, test_checks, norm_dev_max, norm_dev_settled, last_mon_err[0],
         last_mon_err[1], mix, j_sat_seen);
-    if (test_errors == 0) begin
-      tests_passed++;
-      $display("PASS: long");
-    end else begin
-      tests_failed++;
-      $display("FAIL: long (%0d errors)", test_errors);
-    end
+    finish_test();
   endtask
 
   // Noisy 64-QAM through a rotation that alternates between a rate the loop
   // follows and one it cannot, from full mixing, with the norm checked on
   // every beat
   task automatic run_norm_long(int beats);
-    int  beats_left;
     real noise;
     real power2;
     real power4;
     set_test(10, 0, 0, 4, 0, 1'b0);
-    test_name = "norm_long_run";
-    test_errors = 0;
-    test_checks = 0;
-    norm_dev_max = 0.0;
-    norm_dev_settled = 0.0;
-    settle_beats = beats / 2;
-    j_sat_seen = 0;
-    out_sat_seen = 0;
-    high_seen = 0;
-    marks_seen = 0;
-    reset_all();
+    start_test("norm_long_run", beats);
 
     // Gain held to the ring, as the tap updates hold it: E|y|^4 = R2 E|y|^2
     noise = 10.0 ** (-NORM_ESN0_DB / 10.0);
@@ -850,22 +849,7 @@ module lth_eq_pol_tracker_tb #(
     norm_bound = NORM_BOUND;
 
     in_cfg = random_cfg();
-    commit_armed = 1'b1;
-    commit_wait = 0;
-    beats_left = beats;
-    while (beats_left > 0) begin
-      check_outputs();
-      drive_cycle(beats_left);
-      @(negedge clk);
-      cycle++;
-    end
-    in_valid = 1'b0;
-    in_mark  = 1'b0;
-    repeat (40) begin
-      check_outputs();
-      @(negedge clk);
-      cycle++;
-    end
+    run_committed(beats);
     check_int("output beats", beats_out, beats);
     check_int("engine beats", beats_engine, beats_in);
     check_int("monitor blocks", blocks_out, blocks_in);
@@ -875,13 +859,50 @@ module lth_eq_pol_tracker_tb #(
         j_sat_seen);
     norm_bound = 0.0;
     signal_qam = 1'b0;
-    if (test_errors == 0) begin
-      tests_passed++;
-      $display("PASS: norm_long_run");
-    end else begin
-      tests_failed++;
-      $display("FAIL: norm_long_run (%0d errors)", test_errors);
+    finish_test();
+  endtask
+
+  // Full-scale input, equal on both polarizations and through a fixed J, fills
+  // a long block that a commit to MON_BLOCK = 0 then ends at once. Every
+  // result passes 2**32 - 1 before the limit. The first block closes with the
+  // largest threshold, which the limited cross term must not pass, and the
+  // second with the next one down, which it must.
+  task automatic run_saturation();
+    longint threshold;
+    longint pulses;
+    set_test(0, 0, 3, 3, 0, 1'b0);
+    start_test("monitor_saturation", 2 * SATURATION_BEATS);
+    same_pols = 1'b1;
+    for (int step = 0; step < 4; step++) begin
+      in_cfg = random_cfg();
+      in_cfg.ring_shift = '0;
+      for (int i = 0; i < RING_ENTRIES; i++) begin
+        in_cfg.ring[i] = '0;
+      end
+      threshold = (step < 2) ? RESULT_MAX : RESULT_MAX - 1;
+      in_cfg.xcorr_thr = CNT_W'(threshold);
+      in_cfg.mon_block = (step % 2 == 0) ? 4'd15 : 4'd0;
+      pulses = high_seen;
+      run_committed((step % 2 == 0) ? SATURATION_BEATS : 1);
+      if (step % 2 == 1) begin
+        for (int i = 0; i < 5; i++) begin
+          check_int($sformatf("block %0d expected result %0d", blocks_out - 1, i), last_mon[i],
+                    RESULT_MAX);
+        end
+        check_int("MON_POW_X limited", longint'(tracker_regs_mon_pow[0]), RESULT_MAX);
+        check_int("MON_POW_Y limited", longint'(tracker_regs_mon_pow[1]), RESULT_MAX);
+        check_int("MON_ERR_X limited", longint'(tracker_regs_mon_err[0]), RESULT_MAX);
+        check_int("MON_ERR_Y limited", longint'(tracker_regs_mon_err[1]), RESULT_MAX);
+        check_int("MON_XCORR limited", longint'(tracker_regs_mon_xcorr), RESULT_MAX);
+        check_int($sformatf("xcorr pulses at XCORR_THR %0d", threshold), high_seen - pulses,
+                  (threshold < RESULT_MAX) ? 1 : 0);
+      end
     end
+    check_int("output beats", beats_out, beats_in);
+    check_int("monitor blocks", blocks_out, 2);
+    $display("INFO: %s %0d beats, %0d blocks, %0d xcorr pulses, %0d checks", test_name, beats_in,
+             blocks_in, high_seen, test_checks);
+    finish_test();
   endtask
 
   // 10 log10 of |weaker|**2 / |stronger|**2 over the first row of J H

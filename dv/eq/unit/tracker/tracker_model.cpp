@@ -54,6 +54,12 @@ Cplx sat(Cplx x, int w, bool* clamped) { return {sat(x.re, w, clamped), sat(x.im
 
 wide magnitude(wide v) { return v < 0 ? -v : v; }
 
+// Monitor results stop at 2**32 - 1
+wide limit(wide v) {
+  const wide top = (static_cast<wide>(1) << 32) - 1;
+  return v > top ? top : v;
+}
+
 struct Config {
   int adapt_j = 0;
   int phase_en = 0;
@@ -231,11 +237,11 @@ void tracker_model_beat(const svOpenArrayHandle z_in, const svOpenArrayHandle y_
   for (int i = 0; i < 6; i++) *at_long(mon_out, i) = 0;
   if (m.block_count + 1 >= (1LL << c.mon_block)) {
     const int blk = c.mon_block;
-    const wide xcorr = (magnitude(m.acc_xcorr.re) + magnitude(m.acc_xcorr.im)) >> blk;
-    *at_long(mon_out, 0) = static_cast<long long>(m.acc_pow[0] >> blk);
-    *at_long(mon_out, 1) = static_cast<long long>(m.acc_pow[1] >> blk);
-    *at_long(mon_out, 2) = static_cast<long long>(m.acc_err[0] >> (blk + 16));
-    *at_long(mon_out, 3) = static_cast<long long>(m.acc_err[1] >> (blk + 16));
+    const wide xcorr = limit((magnitude(m.acc_xcorr.re) + magnitude(m.acc_xcorr.im)) >> blk);
+    *at_long(mon_out, 0) = static_cast<long long>(limit(m.acc_pow[0] >> blk));
+    *at_long(mon_out, 1) = static_cast<long long>(limit(m.acc_pow[1] >> blk));
+    *at_long(mon_out, 2) = static_cast<long long>(limit(m.acc_err[0] >> (blk + 16)));
+    *at_long(mon_out, 3) = static_cast<long long>(limit(m.acc_err[1] >> (blk + 16)));
     *at_long(mon_out, 4) = static_cast<long long>(xcorr);
     *at_long(mon_out, 5) = xcorr > c.xcorr_thr;
     block_end = 1;
