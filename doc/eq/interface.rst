@@ -369,6 +369,13 @@ MON_BLOCK`` of its last beat:
 * ``MON_XCORR = (|re(c)| + |im(c)|) >> B``, and ``STICKY.XCORR`` is set if it
   is above ``XCORR_THR``
 
+Each of the three results saturates at ``2**32 - 1``, as the counters do. The
+saturated value is the one that is held, read and compared with
+``XCORR_THR``, so a saturated ``MON_XCORR`` sets ``STICKY.XCORR`` for every
+threshold except ``2**32 - 1``. At up to 128 lanes a result saturates only
+when a commit lowers ``MON_BLOCK`` while a block is open, because that block
+then ends with more than ``2**B`` beats.
+
 Each result is held until the next block ends. The monitor results, the
 counters and ``J_*`` change no later than ``LATENCY + 16`` cycles after the
 beat that changes them was accepted, so software that needs one beat's value

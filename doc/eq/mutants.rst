@@ -128,7 +128,7 @@ m10 tracker ``lth_eq_monitor.sv:142``       datapath ``power_delay_sum[1]`` to `
 m11 tracker ``lth_eq_monitor.sv:197``       datapath reset of ``acc_xcorr[0]`` to ``[0+1]``                 killed           190     ``MON_XCORR`` in ``no_adapt``
 m12 tracker ``lth_eq_monitor.sv:218``       control  ``&`` to ``|`` in ``total_valid``                      killed           174     result without a block end in ``no_adapt``
 m13 tracker ``lth_eq_monitor.sv:246``       datapath ``+`` to ``-`` in the error scaling                    killed           175     ``MON_ERR_X`` in ``no_adapt``
-m14 tracker ``lth_eq_monitor.sv:284``       control  reset value of ``monitor_regs_xcorr_high`` to ``1'b1`` killed           166     ``xcorr_high`` in ``no_adapt``, ``a_high_with_block``
+m14 tracker ``lth_eq_monitor.sv:303``       control  reset value of ``monitor_regs_xcorr_high`` to ``1'b1`` killed           166     ``xcorr_high`` in ``no_adapt``, ``a_high_with_block``
 m15 tracker ``lth_eq_tracker_lane.sv:62``   datapath ``>>>`` to ``>>`` in the output rounding               survived, waived 140     none, equivalent (eqy proof passed in 113 s)
 m16 tracker ``lth_eq_tracker_lane.sv:134``  datapath ``+`` to ``-`` in the rotation sum                     killed           141     ``out_sym`` in ``adapt_gaps``
 m17 tracker ``lth_eq_tracker_lane.sv:163``  datapath ``sym_im[1]`` to ``[1+1]``                             killed           135     ``out_sym`` in ``no_adapt``
