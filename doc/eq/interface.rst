@@ -294,11 +294,13 @@ this.
 The same test fails at ``MU_J = 12`` for ``LANES = 4``, two shifts below the
 range, and passes at 13 with 0.56.
 
-In those builds at 32 to 128 lanes, the unit's other tests failed on
-``MON_ERR_X`` and ``MON_ERR_Y``. With random rings the model's value passed
-``2**32`` and the register held its low 32 bits, because the rule for
-``MON_ERR_P`` under Monitors and counters says neither that the result
-saturates nor that it wraps. This is open.
+The unit's other tests were also run at 32 and 128 lanes, with seed 1 and
+without the norm run. With the monitor results saturating as Monitors and
+counters gives, all of them pass, the saturation test included. Before that
+rule, ``no_adapt``, ``adapt_gaps`` and ``adapt_small`` failed at 32 lanes,
+and ``no_adapt``, ``adapt_gaps``, ``clamp`` and ``reset_in_flight`` at 128
+lanes, on ``MON_ERR_X`` and ``MON_ERR_Y``, where the register held the low
+32 bits of a result above ``2**32 - 1``. The 64-lane build was not run again.
 
 A gain error between the output and the ring is not covered. It pulls the
 norm towards the gain that the ring asks for until the taps take it over. For
