@@ -340,38 +340,96 @@ void test_acquisition() {
   }
 }
 
-// The SNR measurement on AWGN: first symbols with added noise, then the plant's
-// own noise through a matched filter
+// SNR meter on AWGN
+constexpr int kSnrBlocks = 256;
+constexpr double kSnrBlockSymbols = 1024.0;
+
+// One block's SNR spreads by 10 / ln 10 times the relative spread of its ratio, which is 1 / sqrt(2 x 1,023) for the
+// residual of 2 x 1,024 complex samples less two fitted gains, with var|s|^2 / 2,048 and 1 / (1,024 SNR) added.
+double block_snr_sd(int modulation, double esn0_db) {
+  double power_variance = 0.0;
+  const std::vector<cplx> pts = constellation(modulation);
+  for (const cplx& s : pts) power_variance += (std::norm(s) - 1.0) * (std::norm(s) - 1.0);
+  power_variance /= static_cast<double>(pts.size());
+  const double n = kSnrBlockSymbols;
+  const double relative = 1.0 / (2.0 * (n - 1.0)) + power_variance / (2.0 * n) +
+                          1.0 / (n * std::pow(10.0, esn0_db / 10.0));
+  return 10.0 / std::log(10.0) * std::sqrt(relative);
+}
+
+// The mean of 256 blocks must lie within 4 standard errors of Es/N0 (0.028 dB
+// for 16QAM at 15 dB), so a bias of 0.05 dB fails each part with probability
+// 0.99. Each block must lie within 5 standard deviations or 0.5 dB, whichever
+// is less.
+void check_snr_blocks(Case& c, const char* label, const std::vector<double>& snr_db, double esn0, double sd) {
+  const double block_bound = std::min(5.0 * sd, 0.5);
+  const double mean_bound = 4.0 * sd / std::sqrt(static_cast<double>(kSnrBlocks));
+  double sum_db = 0.0, sum_square = 0.0, sum_ratio = 0.0, worst = 0.0;
+  for (double x : snr_db) {
+    sum_db += x;
+    sum_square += (x - esn0) * (x - esn0);
+    sum_ratio += std::pow(10.0, -x / 10.0);
+    worst = std::max(worst, std::fabs(x - esn0));
+  }
+  const double count = static_cast<double>(snr_db.size());
+  const double mean_db = sum_db / count;
+  const double ratio_db = -10.0 * std::log10(sum_ratio / count);
+  c.note("%s: %zu blocks, mean of dB %.4f, mean of noise ratios %.4f, rms %.4f dB (expected %.4f), worst %.3f dB",
+         label, snr_db.size(), mean_db, ratio_db, std::sqrt(sum_square / count), sd, worst);
+  c.expect(snr_db.size() == kSnrBlocks, "%s: %zu blocks", label, snr_db.size());
+  c.expect(worst < block_bound, "%s: a block %.3f dB from %.1f dB, bound %.3f", label, worst, esn0, block_bound);
+  c.expect(std::fabs(mean_db - esn0) < mean_bound, "%s: mean of dB %.4f against %.1f, bound %.4f", label, mean_db,
+           esn0, mean_bound);
+  c.expect(std::fabs(ratio_db - esn0) < mean_bound, "%s: mean of noise ratios %.4f against %.1f, bound %.4f", label,
+           ratio_db, esn0, mean_bound);
+}
+
+// First symbols with added noise, then the plant's own noise through a matched
+// filter. Both meters fit every block, and each series is averaged as the static
+// tests do (mean of dB) and as the tracking tests do (mean of noise ratios).
 void test_snr() {
   Case c("snr_known_awgn");
   std::mt19937_64 rng(21);
   std::normal_distribution<double> normal(0.0, 1.0);
   const double esn0 = 15.0;
+  const int total = (kSnrBlocks + 1) * static_cast<int>(kSnrBlockSymbols);
   {
     SnrMeter meter;
+    BlockMeter block_meter;
     const std::vector<cplx> pts = constellation(kQam16);
     std::uniform_int_distribution<int> pick(0, static_cast<int>(pts.size()) - 1);
     std::vector<cplx> tx[kPols], rx[kPols];
     const int delay = 37;
     const double sigma = std::sqrt(std::pow(10.0, -esn0 / 10.0) / 2.0);
     std::vector<cplx> hist[kPols];
-    for (int i = 0; i < 8192 + delay; ++i)
+    for (int i = 0; i < total + delay; ++i)
       for (int p = 0; p < kPols; ++p) hist[p].push_back(pts[pick(rng)]);
     for (int p = 0; p < kPols; ++p) {
       tx[p] = hist[p];
-      for (int i = 0; i < 8192; ++i) {
+      for (int i = 0; i < total; ++i) {
         const cplx s = i >= delay ? hist[1 - p][i - delay] : 0.0;
         rx[p].push_back(cplx(0.0, 2.0) * s + sigma * 2.0 * cplx(normal(rng), normal(rng)));
       }
     }
     meter.sent(tx);
     meter.received(rx);
+    block_meter.sent(tx);
+    block_meter.received(rx);
     meter.next_block();
-    for (int b = 1; b < 8; ++b) {
+    block_meter.next_block();
+    std::vector<double> snr_db, block_snr_db;
+    for (int b = 1; b <= kSnrBlocks; ++b) {
       const SnrResult r = meter.next_block();
-      c.expect(r.valid && std::fabs(r.snr_db - esn0) < 0.5, "block %d: %.2f dB against %.1f", b, r.snr_db, esn0);
+      const BlockFit f = block_meter.next_block();
+      c.expect(r.valid && f.valid, "block %d: no fit", b);
       c.expect(r.delay == delay && r.swapped, "block %d: delay %d swapped %d", b, r.delay, r.swapped);
+      c.expect(f.delay == delay && f.swapped, "block %d: block meter delay %d swapped %d", b, f.delay, f.swapped);
+      snr_db.push_back(r.snr_db);
+      block_snr_db.push_back(f.snr_db);
     }
+    const double sd = block_snr_sd(kQam16, esn0);
+    check_snr_blocks(c, "16QAM SnrMeter", snr_db, esn0, sd);
+    check_snr_blocks(c, "16QAM BlockMeter", block_snr_db, esn0, sd);
   }
   {
     PlantConfig pc;
@@ -382,6 +440,7 @@ void test_snr() {
     pc.scale = 1e6;  // quantizer out of the way
     Plant plant(pc);
     SnrMeter meter;
+    BlockMeter block_meter;
     std::vector<double> rrc;
     {
       const double beta = 0.2;
@@ -403,11 +462,13 @@ void test_snr() {
       for (double& v : rrc) v /= std::sqrt(e);
     }
     std::vector<cplx> analog[kPols];
-    for (int beat = 0; beat < 600; ++beat) {
+    const int beats = (total + static_cast<int>(rrc.size())) / pc.lanes + 1;
+    for (int beat = 0; beat < beats; ++beat) {
       std::vector<Ci> smp[kPols];
       plant.beat(smp);
       std::vector<cplx> sent[kPols] = {plant.sent(0), plant.sent(1)};
       meter.sent(sent);
+      block_meter.sent(sent);
       for (int p = 0; p < kPols; ++p) analog[p].insert(analog[p].end(), plant.analog(p).begin(), plant.analog(p).end());
     }
     std::vector<cplx> rx[kPols];
@@ -418,13 +479,22 @@ void test_snr() {
         rx[p].push_back(acc);
       }
     meter.received(rx);
-    for (int b = 0; b < 8; ++b) {
+    block_meter.received(rx);
+    meter.next_block();
+    block_meter.next_block();
+    std::vector<double> snr_db, block_snr_db;
+    for (int b = 1; b <= kSnrBlocks; ++b) {
       const SnrResult r = meter.next_block();
-      if (b == 0) continue;
-      c.expect(r.valid && std::fabs(r.snr_db - esn0) < 0.5, "plant block %d: %.2f dB against %.1f", b, r.snr_db,
-               esn0);
+      const BlockFit f = block_meter.next_block();
+      c.expect(r.valid && f.valid, "plant block %d: no fit", b);
       c.expect(!r.swapped, "plant block %d: polarizations swapped", b);
+      c.expect(!f.swapped, "plant block %d: block meter swapped the polarizations", b);
+      snr_db.push_back(r.snr_db);
+      block_snr_db.push_back(f.snr_db);
     }
+    const double sd = block_snr_sd(kQpsk, esn0);
+    check_snr_blocks(c, "QPSK plant SnrMeter", snr_db, esn0, sd);
+    check_snr_blocks(c, "QPSK plant BlockMeter", block_snr_db, esn0, sd);
   }
 }
 
