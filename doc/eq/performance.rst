@@ -46,7 +46,16 @@ SNR. The block's SNR is the fitted signal power of both polarizations over
 their residual power. The gain absorbs the phase that the blind errors leave.
 
 A measured SNR is the mean, in dB, of the block SNRs over 128 blocks (65,536
-symbols per polarization), all taken after convergence.
+symbols per polarization), all taken after convergence. The polarization
+tracking tests average the other way, taking the mean of the blocks'
+noise-to-signal ratios (see `Polarization tracking`_). The two forms differ
+slightly, because a mean of dB values gives a poor block less weight. The
+mean of noise ratios is lower by about 0.115 times the variance of the block
+SNRs in dB squared. On white noise alone, fitted in the model on ten seeds of
+16QAM at 18.4 dB, a block's SNR spreads by 0.11 dB rms, so the mean of 128
+blocks carries a statistical error of 0.01 dB and the two forms differ by
+0.0014 dB. The equalizer's own fluctuation from block to block widens both
+figures, and it has not been measured in the RTL.
 
 Convergence
 -----------
