@@ -371,9 +371,12 @@ The run starts from taps loaded by software, not from a blind acquisition.
 We train them on the static channel, with the rotation stopped at the state
 that the rotating run will have when the link setting is committed. The
 training runs the model's real path at ``LANES = 16``, which has the same
-33 taps, on its own plant (the test's seed plus 1000): 6,000 beats with the
-constant-modulus table, then 50,000 beats radius directed, both with an
-update period of 128 beats. Its taps, with its ``J`` folded into them, go to
+33 taps, on its own plant (the test's seed plus 1000), starting from the matched
+filter as the static runs do: 6,000 beats with the constant-modulus table,
+then 50,000 beats radius directed, both with an update period of 128 beats.
+Training from the identity filter instead left about a quarter of the output
+noise coming from outside the signal band, and every static reference then
+sat 1.1 dB below the input SNR. Its taps, with its ``J`` folded into them, go to
 the load set, and a commit with ``INIT`` and ``ADAPT = 0`` takes them. The
 loops stay stopped for ``2 U`` beats.
 
@@ -418,6 +421,9 @@ A test passes if all of these hold:
   no slip of the delay happen over the run.
 * The static reference has no mapping change either. Otherwise the reference
   itself is broken and the test fails.
+* ``static_loss_db``, the input SNR less the static reference's SNR, is at
+  most 0.5 dB, the static-channel target for 16QAM. Without this bound a
+  link setting that degrades the static channel could pass every row.
 
 ========================= ====== ========== ========== =================
 Test                      Seed   Side       Rate       ``snr_loss_db``
@@ -537,9 +543,12 @@ looked at. On the probe it gives 13.643 dB static and 13.909 dB rotating at
 500 krad/s. All three rows would pass the test's checks with every output
 3.4 dB to 4.8 dB worse than with the radius-directed table.
 
-This is a weakness of the check itself. The loss is taken against a static
-run with the same link setting, and nothing bounds that reference, so a
-setting that degrades the static channel can pass.
+That was a weakness of the check itself, because the loss is taken against a
+static run with the same link setting. The static reference is now held to
+the static-channel target, so such a setting fails.
+
+Every figure of this section's probe table was measured with taps trained
+from the identity filter, before training started from the matched filter.
 
 Tests
 -----

@@ -404,14 +404,25 @@ int lth_eq_perf_track_snr_block(double* snr_db, int* swapped, int* delay) {
 // meter are left alone.
 void lth_eq_perf_track_train(int lanes, int modulation, int seed, double dgd, double pmd_angle, double sop_start,
                              int sop_after_delay, double axis_1, double axis_2, double axis_3, double esn0_db,
-                             double scale, const svOpenArrayHandle first, int first_beats,
+                             double scale, double matched_gain, const svOpenArrayHandle first, int first_beats,
                              const svOpenArrayHandle second, int second_beats, const svOpenArrayHandle taps) {
   lth_eq::Plant source(perf_track_plant(lanes, modulation, seed, dgd, pmd_angle, 0.0, sop_start, sop_after_delay,
                                         axis_1, axis_2, axis_3, esn0_db, scale));
   lth_eq::Model trainee(lanes);
   const int taps_max = trainee.geometry().taps_max;
   need(taps, 8 * taps_max, "tap array");
-  trainee.commit(config_of(first), false);
+
+  // Training starts from the matched filter, as the static runs do. From the
+  // identity filter the taps still pass a quarter of the out-of-band noise at
+  // the end of training.
+  const std::vector<lth_eq::i64> matched = lth_eq::matched_filter_taps(taps_max, matched_gain);
+  for (int t = 0; t < taps_max; ++t) {
+    trainee.load_tap(0, t, matched[static_cast<size_t>(t)], 0);
+    trainee.load_tap(1, t, 0, 0);
+    trainee.load_tap(2, t, 0, 0);
+    trainee.load_tap(3, t, matched[static_cast<size_t>(t)], 0);
+  }
+  trainee.commit(config_of(first), true);
   for (int k = 0; k < first_beats + second_beats; ++k) {
     if (k == first_beats) trainee.commit(config_of(second), false);
     std::vector<lth_eq::Ci> smp[lth_eq::kPols];

@@ -47,7 +47,7 @@ package lth_eq_model_dpi_pkg;
   import "DPI-C" function void lth_eq_perf_track_train(
       input int lanes, input int modulation, input int seed, input real dgd, input real pmd_angle,
       input real sop_start, input int sop_after_delay, input real axis_1, input real axis_2,
-      input real axis_3, input real esn0_db, input real scale, input int first[],
+      input real axis_3, input real esn0_db, input real scale, input real matched_gain, input int first[],
       input int first_beats, input int second[], input int second_beats, output int taps[]);
 
   // Target measurements. The plant draws its state of polarization and principal

@@ -9,6 +9,10 @@
   localparam int TRACK_MEASURE_SYMBOLS = 5120000;
   localparam int TRACK_BLOCK_SYMBOLS = 1024;
 
+  // The static reference is held to the static-channel target for 16QAM, so a
+  // degraded reference cannot make a tracking row easier to pass
+  localparam real TRACK_STATIC_LOSS = 0.5;
+
   // The training model runs at 16 lanes, or fewer in a narrower build, because
   // it then has the same taps as the build and costs far less a beat
   localparam int TRACK_TRAIN_LANES = (LANES < 16) ? LANES : 16;
@@ -25,7 +29,8 @@
     return c;
   endfunction
 
-  // Converged filter of the static channel from the model's real path
+  // Converged filter of the static channel from the model's real path, trained
+  // from the matched filter
   task automatic track_train(real axis[3], real sop_start, bit behind, output int taps[8*TAPS_MAX]);
     cfg_t c;
     int first[CFG_WORDS];
@@ -37,7 +42,8 @@
     c.period = 4 * TRACK_TRAIN_LANES + 64;
     cfg_words(c, second);
     lth_eq_perf_track_train(TRACK_TRAIN_LANES, 1, int'(seed) + 1000, TRACK_DGD, TRACK_PMD_ANGLE,
-                            sop_start, int'(behind), axis[0], axis[1], axis[2], PERF_ESN0_16QAM, PLANT_SCALE, first,
+                            sop_start, int'(behind), axis[0], axis[1], axis[2], PERF_ESN0_16QAM, PLANT_SCALE,
+                            RING_SCALE / PLANT_SCALE, first,
                             TRACK_CMA_BEATS, second, TRACK_RD_BEATS, taps);
   endtask
 
@@ -150,8 +156,13 @@
              changes_rotating);
     $display("INFO perf %s snr_loss_db %0.3f target %0.1f", test_name, loss, allowed_loss);
     $display("INFO perf %s mapping_changes %0d target 0", test_name, changes_rotating);
+    $display("INFO perf %s static_loss_db %0.3f target %0.1f", test_name, PERF_ESN0_16QAM - snr_static,
+             TRACK_STATIC_LOSS);
     checks++;
     if (changes_static != 0) fail_text($sformatf("static reference changed its mapping %0d times", changes_static));
+    if (PERF_ESN0_16QAM - snr_static > TRACK_STATIC_LOSS)
+      fail_text($sformatf("static reference %0.3f dB below the input, above %0.1f dB", PERF_ESN0_16QAM - snr_static,
+                          TRACK_STATIC_LOSS));
     if (loss > allowed_loss) fail_text($sformatf("SNR loss %0.3f dB above %0.1f dB", loss, allowed_loss));
     if (changes_rotating != 0) fail_text($sformatf("mapping changed in %0d blocks", changes_rotating));
   endtask
