@@ -287,7 +287,10 @@ The loop follows the first rate and loses lock at the second.
 
 The RTL column comes from the tracker unit test ``norm_long_run``, which
 drives 200,000 beats of the 64-QAM case through the tracker at the smallest
-``MU_J`` and fails if the deviation of any beat is above ``B``. It was run
+``MU_J`` and fails if the deviation of any beat is above ``B``. That shift
+gives the largest step of the range and the largest gain in the norm loop,
+so it is the case the bound must cover. A larger ``MU_J`` only lowers that
+gain, and no run is made at the shifts above the range's smallest. It was run
 with seeds 1 to 3 at ``LANES = 4`` and with seed 1 at 8 to 128 lanes. The
 unit's own list holds 4, 8 and 16 lanes, so 32, 64 and 128 were built for
 this.
