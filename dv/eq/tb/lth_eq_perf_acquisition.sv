@@ -1,5 +1,4 @@
   // Acquisition target: software settings and measurement
-`include "lth_eq_perf_common.sv"
 
   localparam int ACQ_PERIOD = 192;
   localparam int ACQ_MU_H = 8;

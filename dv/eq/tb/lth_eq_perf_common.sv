@@ -1,6 +1,4 @@
-  // Set-up shared by the target measurements, included by each of their files
-`ifndef LTH_EQ_PERF_COMMON_SV
-`define LTH_EQ_PERF_COMMON_SV
+  // Set-up shared by the target measurements
 
   // Plant
   localparam real PERF_BAUD = 61.44e9;
@@ -36,4 +34,3 @@
       load_tap(3, t, taps[t], 0);
     end
   endtask
-`endif

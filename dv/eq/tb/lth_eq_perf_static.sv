@@ -1,5 +1,4 @@
   // Static channel targets
-`include "lth_eq_perf_common.sv"
 
   localparam int STATIC_BLOCK_BEATS = 1024 / LANES;
 

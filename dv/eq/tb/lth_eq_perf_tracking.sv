@@ -1,5 +1,4 @@
   // Polarization tracking, each row against the static channel with the same seeds
-`include "lth_eq_perf_common.sv"
 
   localparam real TRACK_DGD = 0.1;
   localparam real TRACK_PMD_ANGLE = 0.5;

@@ -702,6 +702,7 @@ class lth_eq_tests;
   endtask
 
   // Test groups of the target measurements and the coverage closure
+  `include "lth_eq_perf_common.sv"
   `include "lth_eq_perf_static.sv"
   `include "lth_eq_perf_acquisition.sv"
   `include "lth_eq_perf_tracking.sv"
