@@ -734,6 +734,11 @@ class lth_eq_tests;
         if (!found) fail_text($sformatf("unknown test %s", test_name));
       end
     endcase
+
+    // Every test ends settled, so a beat left over was never compared
+    if (stim_q.size() != 0 || expect_q.size() != 0)
+      fail_text($sformatf("%0d beats not sent and %0d not compared at the end", stim_q.size(),
+                          expect_q.size()));
     if (presented == 0 && test_name != "regs") fail_text("no output beat was compared");
     $display("INFO %0d beats compared, %0d further checks", presented, checks);
   endtask
