@@ -1,5 +1,6 @@
   // Acquisition target: software settings and measurement
 
+  localparam int ACQ_LANES = 16;
   localparam int ACQ_PERIOD = 192;
   localparam int ACQ_MU_H = 8;
   localparam int ACQ_MU_J = 18;
@@ -111,6 +112,7 @@
     string name;
     string missed;
 
+    perf_require_lanes(ACQ_LANES);
     name = test_name;
     esn0 = perf_esn0(modulation);
     lth_eq_perf_acq_plant_init(LANES, modulation, int'(seed), PERF_DGD, esn0, PLANT_SCALE, sop_angle,

@@ -10,6 +10,14 @@
     return (modulation == 2) ? PERF_ESN0_64QAM : PERF_ESN0_16QAM;
   endfunction
 
+  // A target holds at the width it names, and at another the same settings
+  // give another operating point
+  function automatic void perf_require_lanes(int lanes);
+    if (LANES != lanes)
+      fail_text($sformatf("%s measures its target at LANES = %0d, this build has LANES = %0d",
+                          test_name, lanes, LANES));
+  endfunction
+
   function automatic real perf_abs(real value);
     return (value < 0.0) ? -value : value;
   endfunction

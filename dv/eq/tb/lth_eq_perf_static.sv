@@ -1,5 +1,6 @@
   // Static channel targets
 
+  localparam int STATIC_LANES = 16;
   localparam int STATIC_BLOCK_BEATS = 1024 / LANES;
 
   // Convergence schedule by stage
@@ -209,6 +210,7 @@
   task automatic test_static_target(int modulation);
     real esn0;
     real allowed;
+    perf_require_lanes(STATIC_LANES);
     static_start();
     esn0 = perf_esn0(modulation);
     allowed = (modulation == 2) ? STATIC_LOSS_64QAM : STATIC_LOSS_16QAM;
@@ -258,6 +260,7 @@
     cfg_t c;
     real esn0;
     real allowed;
+    perf_require_lanes(STATIC_LANES);
     static_start();
     esn0 = perf_esn0(modulation);
     allowed = (modulation == 2) ? STATIC_LOSS_64QAM : STATIC_LOSS_16QAM;
@@ -308,6 +311,7 @@
   task automatic test_static_offset(real freq_offset);
     real snr_reference;
     real snr_offset;
+    perf_require_lanes(STATIC_LANES);
     static_start();
     static_frozen_snr(0.0, 0.0, snr_reference);
     reset_dut(4);

@@ -1,5 +1,6 @@
   // Polarization tracking, each row against the static channel with the same seeds
 
+  localparam int TRACK_LANES = 128;
   localparam real TRACK_DGD = 0.1;
   localparam real TRACK_PMD_ANGLE = 0.5;
   localparam int TRACK_CMA_BEATS = 6000;
@@ -131,6 +132,7 @@
     int changes_static;
     int changes_rotating;
     real loss;
+    perf_require_lanes(TRACK_LANES);
 
     // Channel of the seed, the same at every width
     lth_eq_perf_track_draw(int'(seed), axis[0], axis[1], axis[2], theta);
