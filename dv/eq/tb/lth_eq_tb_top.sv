@@ -198,7 +198,15 @@ module lth_eq_tb_top #(
   int gap_left;
   int gap_percent;
   int gap_max;
+  int unsigned gap_state;
+  int gap_count;
+  longint gap_cycles;
   int reset_left;
+
+  // Default gaps for the tests that set none. About 3% of beats are followed
+  // by 1 to 3 idle cycles, which adds about 6% to the cycle count.
+  localparam int GAP_DEFAULT_PERCENT = 3;
+  localparam int GAP_DEFAULT_MAX = 3;
 
   // APB request queue
   typedef struct {
@@ -618,11 +626,29 @@ module lth_eq_tb_top #(
           end
         end
         gap_left = 0;
-        if (gap_percent > 0 && $urandom_range(99) < gap_percent) gap_left = $urandom_range(gap_max, 1);
+        if (gap_percent > 0 && gap_draw(100) < gap_percent) begin
+          gap_left = 1 + gap_draw(gap_max);
+          gap_count++;
+          gap_cycles += gap_left;
+        end
       end
     end
     drive_apb(reset_cycle, reset_cycle && reset_left == 0);
   end
+
+  // Gaps come from a generator of their own, seeded by the test's seed, so that
+  // the pattern does not depend on how many values the tests and drivers draw
+  function automatic void gap_seed(int unsigned value);
+    gap_state = (value ^ 32'h5851_F42D) * 32'h9E37_79B9;
+    if (gap_state == 0) gap_state = 32'h2545_F491;
+  endfunction
+
+  function automatic int gap_draw(int range);
+    gap_state ^= gap_state << 13;
+    gap_state ^= gap_state >> 17;
+    gap_state ^= gap_state << 5;
+    return int'(gap_state % 32'(range));
+  endfunction
 
   function automatic void drive_junk(bit valid);
     in_valid <= valid;
@@ -698,8 +724,11 @@ module lth_eq_tb_top #(
     in_smp = '0;
     reset_left = 4;
     apb_phase = 0;
-    gap_percent = 0;
-    gap_max = 1;
+    gap_seed(seed);
+    gap_count = 0;
+    gap_cycles = 0;
+    if (!$value$plusargs("GAP_PERCENT=%d", gap_percent)) gap_percent = GAP_DEFAULT_PERCENT;
+    if (!$value$plusargs("GAP_MAX=%d", gap_max)) gap_max = GAP_DEFAULT_MAX;
     scoreboard_reset();
     register_failures = 0;
 
@@ -708,6 +737,10 @@ module lth_eq_tb_top #(
     tests = new();
     fork
       begin
+        // Gaps may be changed by a plusarg, but never turned off
+        if (gap_percent < 1 || gap_percent > 100 || gap_max < 1)
+          report_fail_text($sformatf("gap setting %0d%% of beats, up to %0d cycles", gap_percent,
+                                     gap_max));
         tests.run_test();
         if (register_failures > 0)
           report_fail_text($sformatf("%0d register checks failed", register_failures));

@@ -469,6 +469,7 @@ class lth_eq_tests;
       lth_eq_plant_beat(b.smp);
       beats.push_back(b);
     end
+    gap_percent = 0;
     for (int run = 0; run < 2; run++) begin
       if (run == 1) begin
         reset_dut(3);
@@ -740,7 +741,8 @@ class lth_eq_tests;
       fail_text($sformatf("%0d beats not sent and %0d not compared at the end", stim_q.size(),
                           expect_q.size()));
     if (presented == 0 && test_name != "regs") fail_text("no output beat was compared");
-    $display("INFO %0d beats compared, %0d further checks", presented, checks);
+    $display("INFO %0d beats compared, %0d further checks, %0d gaps of %0d cycles in all", presented,
+             checks, gap_count, gap_cycles);
   endtask
 
 endclass
