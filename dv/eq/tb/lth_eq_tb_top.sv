@@ -200,7 +200,7 @@ module lth_eq_tb_top #(
   int gap_max;
   int unsigned gap_state;
   int gap_count;
-  longint gap_cycles;
+  int gap_cycles;
   int reset_left;
 
   // Default gaps for the tests that set none. About 3% of beats are followed
@@ -626,11 +626,7 @@ module lth_eq_tb_top #(
           end
         end
         gap_left = 0;
-        if (gap_percent > 0 && gap_draw(100) < gap_percent) begin
-          gap_left = 1 + gap_draw(gap_max);
-          gap_count++;
-          gap_cycles += gap_left;
-        end
+        if (gap_percent > 0 && gap_draw(100) < gap_percent) gap_left = gap_start();
       end
     end
     drive_apb(reset_cycle, reset_cycle && reset_left == 0);
@@ -648,6 +644,14 @@ module lth_eq_tb_top #(
     gap_state ^= gap_state >> 17;
     gap_state ^= gap_state << 5;
     return int'(gap_state % 32'(range));
+  endfunction
+
+  function automatic int gap_start();
+    int length;
+    length = 1 + gap_draw(gap_max);
+    gap_count++;
+    gap_cycles += length;
+    return length;
   endfunction
 
   function automatic void drive_junk(bit valid);
