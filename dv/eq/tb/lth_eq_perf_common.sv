@@ -1,6 +1,4 @@
-  // Set-up shared by the target measurements, included by each of their files
-`ifndef LTH_EQ_PERF_COMMON_SV
-`define LTH_EQ_PERF_COMMON_SV
+  // Set-up shared by the target measurements
 
   // Plant
   localparam real PERF_BAUD = 61.44e9;
@@ -10,6 +8,14 @@
 
   function automatic real perf_esn0(int modulation);
     return (modulation == 2) ? PERF_ESN0_64QAM : PERF_ESN0_16QAM;
+  endfunction
+
+  // A target holds at the width it names, and at another the same settings
+  // give another operating point
+  function automatic void perf_require_lanes(int lanes);
+    if (LANES != lanes)
+      fail_text($sformatf("%s measures its target at LANES = %0d, this build has LANES = %0d",
+                          test_name, lanes, LANES));
   endfunction
 
   function automatic real perf_abs(real value);
@@ -36,4 +42,3 @@
       load_tap(3, t, taps[t], 0);
     end
   endtask
-`endif

@@ -469,6 +469,7 @@ class lth_eq_tests;
       lth_eq_plant_beat(b.smp);
       beats.push_back(b);
     end
+    gap_percent = 0;
     for (int run = 0; run < 2; run++) begin
       if (run == 1) begin
         reset_dut(3);
@@ -702,6 +703,7 @@ class lth_eq_tests;
   endtask
 
   // Test groups of the target measurements and the coverage closure
+  `include "lth_eq_perf_common.sv"
   `include "lth_eq_perf_static.sv"
   `include "lth_eq_perf_acquisition.sv"
   `include "lth_eq_perf_tracking.sv"
@@ -733,8 +735,14 @@ class lth_eq_tests;
         if (!found) fail_text($sformatf("unknown test %s", test_name));
       end
     endcase
+
+    // Every test ends settled, so a beat left over was never compared
+    if (stim_q.size() != 0 || expect_q.size() != 0)
+      fail_text($sformatf("%0d beats not sent and %0d not compared at the end", stim_q.size(),
+                          expect_q.size()));
     if (presented == 0 && test_name != "regs") fail_text("no output beat was compared");
-    $display("INFO %0d beats compared, %0d further checks", presented, checks);
+    $display("INFO %0d beats compared, %0d further checks, %0d gaps of %0d cycles in all", presented,
+             checks, gap_count, gap_cycles);
   endtask
 
 endclass
