@@ -33,8 +33,8 @@ exist yet.
      - The engine accumulates the gradient on every beat over a group of
        lanes. The tracking targets say where the rotation sits: ahead of a
        0.1-symbol delay at 50 and 500 krad/s, and behind it at 50 krad/s.
-     - ``perf:track_ahead_50k`` (0.014 dB below the static reference, no
-       mapping change) and ``perf:track_behind_50k`` (0.037 dB), both at
+     - ``perf:track_ahead_50k`` (0.009 dB below the static reference, no
+       mapping change) and ``perf:track_behind_50k`` (0.052 dB), both at
        ``LANES = 128`` from taps loaded for the channel. ``perf:track_ahead_500k``
        fails and is a known failure: the output does not follow the rotation
        at 500 krad/s
@@ -50,9 +50,9 @@ exist yet.
      - the ``tracker`` unit test ``norm_long_run`` (200,000 beats at the
        largest step of the operating range at every ``LANES`` of the unit's
        list, within the specification's bound), the proof ``loop_queue``
-       (the queued step of beat k reaches beat k + ``D_J``, unbounded);
-       planned: timing of the ``tracker_8`` job of ``make synth-eq``, which
-       has not finished a run
+       (the queued step of beat k reaches beat k + ``D_J``, unbounded), and
+       the ``tracker_8`` job of ``make synth-eq``, whose worst path into the
+       ``J`` register has +655.8 ps at 480 MHz
    * - E3
      - Taps indexed from zero moved the centre of the filter with
        ``NTAPS``. With 31 taps the identity fell on odd samples, half a

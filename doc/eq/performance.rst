@@ -305,9 +305,9 @@ coarse for 64QAM. With the matched filter and 33 taps it settled at 21.9 dB on
 seed 11 in the model's bit-true path, against 24.2 dB at ``MU_H = 8``. The
 finer steps add about 0.1 dB to the converged SNR on seed 11.
 
-All 20 channels were run on the RTL with the schedule above, and every one
-passes. Seeds 1 to 10 are 16QAM and 11 to 20 are 64QAM. No block changed its
-delay or mapping from update 300 on. The converged SNR is within 0.1 dB of the
+All 20 channels were run on the RTL with the schedule above, with the
+testbench's random gaps, and every one passes. Seeds 1 to 10 are 16QAM and
+11 to 20 are 64QAM. No block changed its delay or mapping from update 300 on. The converged SNR is within 0.1 dB of the
 input SNR for 16QAM and 0.2 dB to 0.23 dB below it for 64QAM. Every update from
 update 77 on is within 0.5 dB of it, so the converged SNR is a settled figure
 and not one that is still rising at the end of the run.
@@ -315,24 +315,24 @@ and not one that is still rising at the end of the run.
 ==== ====== ======== ============== =========== ======================== ============ ============
 Seed Switch Acquired Converged (dB) At 300 (dB) Weaker polarization (dB) XCORR at 300 XCORR at end
 ==== ====== ======== ============== =========== ======================== ============ ============
-1    18     22       18.34          18.34       17.73                    0.0080       0.0305
+1    18     22       18.34          18.34       17.73                    0.0081       0.0306
 2    19     23       18.34          18.21       17.77                    0.0161       0.0180
 3    17     36       18.35          18.35       17.83                    0.0283       0.0018
-4    17     21       18.34          18.28       17.81                    0.0174       0.0168
-5    17     22       18.34          18.17       17.86                    0.0308       0.0321
-6    18     22       18.34          18.35       17.85                    0.0323       0.0222
-7    19     24       18.35          18.39       17.85                    0.0174       0.0064
-8    18     22       18.36          18.27       17.68                    0.0414       0.0114
-9    17     21       18.34          18.33       17.77                    0.0358       0.0572
-10   20     25       18.36          18.24       17.77                    0.0460       0.0473
-11   19     44       24.30          24.23       23.76                    0.0322       0.0227
+4    17     21       18.34          18.28       17.81                    0.0178       0.0174
+5    17     22       18.34          18.17       17.86                    0.0312       0.0322
+6    18     22       18.34          18.35       17.86                    0.0327       0.0221
+7    19     24       18.35          18.39       17.84                    0.0173       0.0064
+8    18     22       18.36          18.26       17.68                    0.0412       0.0116
+9    17     21       18.34          18.33       17.77                    0.0359       0.0565
+10   20     25       18.36          18.24       17.79                    0.0465       0.0473
+11   19     44       24.30          24.23       23.76                    0.0323       0.0228
 12   20     44       24.29          24.21       23.76                    0.0275       0.0281
-13   17     37       24.29          24.33       23.80                    0.0054       0.0272
+13   17     37       24.29          24.33       23.78                    0.0055       0.0270
 14   19     35       24.29          24.16       23.79                    0.0089       0.0262
-15   17     35       24.29          24.31       23.80                    0.0120       0.0124
-16   17     37       24.28          24.21       23.77                    0.0199       0.0169
+15   17     35       24.29          24.31       23.80                    0.0120       0.0120
+16   17     37       24.28          24.21       23.75                    0.0198       0.0172
 17   18     41       24.30          24.26       23.78                    0.0194       0.0215
-18   21     77       24.27          24.23       23.72                    0.0121       0.0136
+18   21     77       24.27          24.23       23.69                    0.0121       0.0130
 19   19     65       24.29          24.20       23.80                    0.0320       0.0115
 20   16     37       24.29          24.28       23.66                    0.0163       0.0260
 ==== ====== ======== ============== =========== ======================== ============ ============
@@ -439,27 +439,27 @@ Results
 The figures below come from ``make -C dv/eq/tb test-perf VARIANTS=l128`` on
 the binary of ``make -C dv/eq/tb build VARIANT=l128``.
 
-========================= ============ ============== ================= =================== ====== ========
-Test                      Static (dB)  Rotating (dB)  ``snr_loss_db``   ``mapping_changes`` Result CPU (s)
-========================= ============ ============== ================= =================== ====== ========
-``track_ahead_50k`` 1     17.274       17.260         0.014             0                   pass   619
-``track_ahead_500k`` 2    17.289       5.098          12.191            2,499               fail   614
-``track_behind_50k`` 3    17.289       17.252         0.037             0                   pass   614
-========================= ============ ============== ================= =================== ====== ========
+========================= ============ ============== ================= ================== =================== ======
+Test                      Static (dB)  Rotating (dB)  ``snr_loss_db``   ``static_loss_db`` ``mapping_changes`` Result
+========================= ============ ============== ================= ================== =================== ======
+``track_ahead_50k`` 1     18.266       18.257         0.009             0.134              0                   pass
+``track_ahead_500k`` 2    18.260       5.498          12.762            0.140              2,281               fail
+``track_behind_50k`` 3    18.274       18.222         0.052             0.126              0                   pass
+========================= ============ ============== ================= ================== =================== ======
 
-The 500 krad/s row misses both criteria and is a known failure. Its static
-reference reached the same SNR as the others, so the loss comes from the
-rotation. The block trace of the rotating run (``make -C dv/eq/tb run
+Each row took about 8 minutes in the test pool of ``make test``. The 500 krad/s row
+misses both criteria and is a known failure. Its static reference reached
+the same SNR as the others, so the loss comes from the rotation. The block
+trace below and the probe of the next section were taken before training
+started from the matched filter, when that row measured 17.289 dB static,
+5.098 dB rotating and 2,499 mapping changes. The block trace of the rotating run (``make -C dv/eq/tb run
 VARIANT=l128 TEST=track_ahead_500k SEED=2 PLUSARGS=+VERBOSE``) shows the SNR
 falling from 17.0 dB at the commit of the link setting to 0 dB over about
 460 blocks. The fitted mapping then swaps and the SNR climbs back to 16 dB,
 and the pattern repeats about every 380 blocks. Half a turn of the rotation
 takes 377 blocks, so the output hardly follows the rotation at that rate.
-Note that every static reference sits about 1.1 dB below the input SNR, and
-the targets are taken against the reference, not the input. A row runs 86,304
-beats through the RTL and the model in lockstep, about 140 beats per CPU
-second, and took 12 minutes on a lightly loaded machine and 33 minutes on a
-heavily loaded one.
+Every static reference is within 0.14 dB of the input SNR. A row runs
+86,304 beats through the RTL and the model in lockstep.
 
 Cause of the 500 krad/s failure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

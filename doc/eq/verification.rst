@@ -11,6 +11,17 @@ registers. Unit testbenches check the ingress, the transforms, the filter, the
 tracker, the tap engine and the register file on their own, each against its
 own model of the specification.
 
+Because the model knows nothing of gaps, a run with gaps that still matches
+it on every beat is the check of gap invariance. Every top-level test,
+including the target measurements, therefore runs with random gaps drawn from
+its seed: after 3% of the beats the input pauses for 1 to 3 cycles. Tests
+that need a pattern of their own (``identity``, ``gaps``, ``commits`` and
+``short``) set it, and ``gaps`` compares a gap-free run with one full of
+gaps. The plusargs ``+GAP_PERCENT`` and ``+GAP_MAX`` change the default, and
+a setting that would turn gaps off fails the test at its start. A test also
+fails when beats are left unsent or uncompared at its end, and a target test
+fails at once when the build's ``LANES`` is not the width its target names.
+
 Coverage
 --------
 
@@ -21,9 +32,9 @@ their usual sets without it, and the top level at ``LANES`` 8 and 16. The
 checkers and the testbenches are not counted. Every suite compiles with one
 job, and the suites start in the order of the file. The transform and tap
 engine units come first because they build one binary per set in turn and
-take longer than either top-level variant. The phase recovery runs first and
-the equalizer after it, and ``scripts/coverage.py --block eq`` runs the
-equalizer alone.
+take longer than either top-level variant. ``make coverage`` runs the two
+blocks side by side with half the jobs each, and ``scripts/coverage.py
+--block eq`` runs the equalizer alone.
 
 The figures cover every file of ``rtl/eq/lth_eq.f``. That list contains the
 delay-line wrapper ``rtl/common/lth_delay_mem.sv``, so the wrapper appears in
@@ -154,22 +165,23 @@ Test                        What it drives and checks
 Results
 ~~~~~~~
 
-The equalizer's part of ``make coverage`` was run with 3 jobs on the RTL
-before those functions were rewritten. Every suite passed, and the block passed on all three criteria.
+The equalizer's part of ``make coverage`` was run by the ``.ci/run``
+pre-check of this revision, with half of the 8 jobs. Every suite passed, and
+the block passed on all three criteria.
 
 ================================ ================== ==================
 File                             Lines              Branches
 ================================ ================== ==================
 ``lth_delay_mem.sv``             12 of 12           2 of 2
 ``lth_eq_ingress.sv``            11 of 11           8 of 8
-``lth_eq_fft_butterfly.sv``      55 of 57           16 of 18
+``lth_eq_fft_butterfly.sv``      63 of 63           16 of 16
 ``lth_eq_fft_column.sv``         1 of 1             2 of 2
-``lth_eq_filter_bin.sv``         40 of 42           11 of 12
-``lth_eq_filter.sv``             3 of 3             12 of 12
+``lth_eq_filter_bin.sv``         49 of 49           12 of 12
+``lth_eq_filter.sv``             5 of 5             16 of 16
 ``lth_eq_sum_tree.sv``           8 of 8             6 of 6
 ``lth_eq_tracker_lane.sv``       69 of 69           22 of 22
-``lth_eq_tracker_loop.sv``       97 of 101          52 of 54
-``lth_eq_monitor.sv``            46 of 46           24 of 24
+``lth_eq_tracker_loop.sv``       111 of 111         50 of 50
+``lth_eq_monitor.sv``            48 of 48           32 of 32
 ``lth_eq_pol_tracker.sv``        23 of 23           8 of 8
 ``lth_eq_adapt_acc.sv``          54 of 54           14 of 14
 ``lth_eq_adapt_dft.sv``          61 of 61           14 of 14
@@ -177,7 +189,7 @@ File                             Lines              Branches
 ``lth_eq_regs_stats.sv``         10 of 10           14 of 14
 ``lth_eq_regs.sv``               61 of 61           40 of 40
 ``lth_eq.sv``                    5 of 5             none
-Equalizer                        636 of 644 (98.8%) 295 of 300 (98.3%)
+Equalizer                        671 of 671 (100%)  306 of 306 (100%)
 ================================ ================== ==================
 
 The packages and ``lth_eq_fft.sv`` hold no procedural code, so they have no
@@ -187,17 +199,15 @@ misses.
 ============================ ============ ======================================
 Suite                        Time (s)     Result
 ============================ ============ ======================================
-``eq_fft``                   968          10 of 10 sets pass
-``eq_adapt``                 954          10 of 10 pass
-``eq_top`` at ``LANES = 16`` 802          16 of 16 pass
-``eq_top`` at ``LANES = 8``  276          16 of 16 pass
-``eq_filter``                97           2 of 2 pass
-``eq_tracker``               281          21 of 21 pass
-``eq_ingress``               218          9 of 9 pass
-``eq_regs``                  129          28 of 28 pass
+``eq_fft``                   824          10 of 10 sets pass
+``eq_adapt``                 797          10 of 10 pass
+``eq_top`` at ``LANES = 16`` 769          16 of 16 pass
+``eq_top`` at ``LANES = 8``  414          16 of 16 pass
+``eq_filter``                121          2 of 2 pass
+``eq_tracker``               294          27 of 27 pass
+``eq_ingress``               62           9 of 9 pass
+``eq_regs``                  56           28 of 28 pass
 ============================ ============ ======================================
 
-The whole part took 1,272 s on 3 jobs and used 40 minutes of CPU time. The
-machine was shared with other work, at a load average that fell from about 15
-to 10 during the run. An earlier run with the top-level variants started
-first took 1,890 s at a load average near 19, and gave the same figures.
+The whole part took 855 s on 4 jobs, beside the phase recovery's part and
+the proofs.

@@ -185,7 +185,7 @@ later run or from the runs its rows name.
 | Branch coverage of `rtl/cpr` and `rtl/common` (`make coverage`) | 424 of 428 (99.1%) |
 | Test plan cover bins (`make coverage`) | 61 of 62; `CNT_SAT` is a known miss |
 | Mutants (`make mutants`) | 29 of 30 killed; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/cpr/mutants.rst`). On the final revision the phase recovery's share took 385 s on 2 jobs |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | passed in 49 minutes (2,950 s), with `make mutants` running beside it for 29 minutes. Earlier revisions took 54 to 83 minutes with layouts and synthesis beside them. The test pool took 36 minutes, paced by the `LANES = 128` builds (10 to 17 minutes each), the equalizer's transform test (18 minutes) and its tracker test, which started last and took 11 minutes (the pool now starts it with the long poles) |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | this revision's pre-check passed in 75 minutes (about 4,490 s) with equalizer synthesis jobs running beside it at low priority: the test pool, with lint and elaboration inside it and `make mutants` beside it, took 60 minutes, and coverage beside the proofs 14 minutes. The pool is paced by the five `LANES = 128` builds (20 to 52 minutes each on that machine), which run four at a time, and the three equalizer tracking rows (8 minutes each) that wait for the equalizer's. The landing before measured 95 minutes (5,712 s) without lint and elaboration in the pool |
 | Gate-level checks (`make gate`) on the 439,356-cell netlist of the default build at `LANES = 4` | both flop types used match the platform's models, `mods` seed 2 passes with 382 beats compared against the model, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X. The netlist was synthesized from this revision's RTL without the elaboration check of `LANES`, which adds no logic (27 minutes, the whole run 50 minutes and 4.7 GB), and the checks were run again on it with this revision's scripts (`GATE_PREBUILT`, 20 minutes). The gate flow maps each module on its own without the flow's adder map and flattens the result, so it has fewer cells than job `cpr_default_4` |
 
 Verilator instruments blocks of statements and the arms of `if` and `?:`, but
@@ -411,18 +411,18 @@ an earlier run. The target measurements are the `eq_perf` suites of
 
 | Check | Result |
 | --- | --- |
-| Top-level tests at `LANES = 8` and 16 (`make test`) | 32 of 32 pass bit-true, 66,374 output beats compared: `regs`, `identity`, `static_cma`, `static_rd`, `sw_taps`, `sop_fast`, `gaps`, `reset`, `ntaps_narrow`, `commits`, `ring_ntaps`, `extremes`, `init_status` and the coverage closure tests `cover_saturation`, `cover_tap_change` and `cover_reset_pending` at each size |
+| Top-level tests at `LANES = 8` and 16 (`make test`) | 32 of 32 pass bit-true with random gaps, 66,225 output beats compared: `regs`, `identity`, `static_cma`, `static_rd`, `sw_taps`, `sop_fast`, `gaps`, `reset`, `ntaps_narrow`, `commits`, `ring_ntaps`, `extremes`, `init_status` and the coverage closure tests `cover_saturation`, `cover_tap_change` and `cover_reset_pending` at each size |
 | Top-level test at `LANES = 128` (`make test`) | `short` passes bit-true, 628 output beats compared |
 | Latency, checked on every beat of every top-level and target test (`make test`) | 21 cycles at `LANES = 8`, 25 at 16 and 37 at 128, as the latency table of the equalizer architecture document gives them |
 | Identity filter (`make test`) | every output symbol of `identity` equals the even input sample it passes, checked against the driven input beside the model; the model self-test checks the same at every `LANES` from 4 to 128 |
-| Unit testbenches and model self-test (`make test`) | 108 of 108 pass (transforms 12, filter and fold 2, tracker 24 with `norm_long_run` at three sizes, tap engine 10, ingress 9, registers 42, model 9), each against its own reference of the specification |
+| Unit testbenches and model self-test (`make test`) | 112 of 112 pass (transforms 12, filter and fold 2, tracker 27 with `norm_long_run` and `monitor_saturation` at three sizes, tap engine 10, ingress 9, registers 42, model 10), each against its own reference of the specification |
 | Lint (`make lint`) | clean at `LANES = 8`, 16 and 128 in Verilator and slang |
 | Elaboration (`make elab`) | clean at `LANES = 8`, 16 and 128 |
-| Proofs (`make formal`) | 8 of 8 tasks pass: `loop_queue`, `commit` and `bank_swap` unbounded by k-induction at `LANES = 4`, and the 8-point inverse transform in five tasks, its last column split at its twiddle products (`doc/eq/formal.rst`). The five transform tasks passed on this revision's RTL (`make formal-eq-fft8`, longest 104 s on a loaded machine). The whole `make formal` of both blocks last ran before the clamp functions were rewritten, in 501 s with every task passing |
-| Line coverage of `rtl/eq` (`make coverage`) | 636 of 644 (98.8%), measured by `scripts/coverage.py --block eq` on the RTL before the clamp functions of the butterfly, the filter bin and the tracker loop were rewritten to assign a result. The 8 missed lines were the arms of those functions that end in `return`, which Verilator does not count |
-| Branch coverage of `rtl/eq` (`make coverage`) | 295 of 300 (98.3%) in the same run; the 5 missed branches were the same arms |
+| Proofs (`make formal`) | 8 of 8 tasks pass: `loop_queue`, `commit` and `bank_swap` unbounded by k-induction at `LANES = 4`, and the 8-point inverse transform in five tasks, its last column split at its twiddle products (`doc/eq/formal.rst`); the longest, `bank_swap`, took 92 s |
+| Line coverage of `rtl/eq` (`make coverage`) | 671 of 671 (100%), measured by `scripts/coverage.py --block eq` in the pre-check run |
+| Branch coverage of `rtl/eq` (`make coverage`) | 306 of 306 (100%) in the same run |
 | Test plan cover bins (`make coverage`) | 81 of 81 in 11 cover groups, in the same run |
-| Mutants (`make mutants`) | 29 of 30 killed; m15 survives and is waived as equivalent, proved by `eqy` (`doc/eq/mutants.rst`). The equalizer's share took 871 s on 2 jobs beside the test suites |
+| Mutants (`make mutants`) | 29 of 30 killed; m15 survives and is waived as equivalent, proved by `eqy` (`doc/eq/mutants.rst`). The equalizer's share took 1,610 s on 2 jobs beside the test suites |
 | Norm of `J` (`make test`, tracker unit test `norm_long_run`) | 200,000 beats of 64QAM at the largest step of the operating range (`MU_J = 12 + log2(LANES)`): the squared norm of `(a, b)` stayed within 0.235, 0.182 and 0.119 of 1 at `LANES = 4`, 8 and 16 against the specification's bounds of 0.60, 0.45 and 0.35. Run by hand at 32, 64 and 128 lanes: 0.113, 0.090 and 0.094 against 0.30, 0.25 and 0.25 |
 
 Targets of the specification, one run per case:
@@ -435,11 +435,12 @@ Targets of the specification, one run per case:
 | Frequency offset of +/-100 MHz with the phase recovery's 16QAM phase noise leaves the adaptation unaffected (SNR of the learned filter within 0.1 dB) | `offset_up` (1), `offset_down` (2) | -0.002 and -0.001 dB | met |
 | Narrowed filter (`NTAPS` 33 to 17 on a converged filter) within the static target | `narrow_16qam` (1), `narrow_64qam` (1) | 0.31 dB for 16QAM, 1.43 dB for 64QAM | 16QAM met, 64QAM missed (known issue) |
 | Acquisition from reset at `LANES = 16`, 20 channels, each separating both polarizations and within 0.5 dB of its converged SNR within 300 updates | `acquisition_16qam` (1 to 10), `acquisition_64qam` (11 to 20) | 20 of 20: within 0.5 dB from update 21 to 36 for 16QAM and 35 to 77 for 64QAM, no mapping change, converged 0.04 to 0.06 dB (16QAM) and 0.20 to 0.23 dB (64QAM) below the input SNR. The run starts from the transmit pulse's matched filter loaded by software, which does not depend on the channel | met |
-| Polarization tracking at `LANES = 128`, rotation ahead of a 0.1-symbol delay, within 0.1 dB (50 krad/s) and 0.5 dB (500 krad/s) of the static channel, no swap | `track_ahead_50k` (1), `track_ahead_500k` (2) | 0.014 dB and no mapping change at 50 krad/s. At 500 krad/s the output did not follow the rotation: 12.19 dB lost and 2,499 blocks with a changed mapping | 50 krad/s met, 500 krad/s missed (known issue) |
-| Rotation behind the delay at 50 krad/s within 0.3 dB | `track_behind_50k` (3) | 0.037 dB, no mapping change | met |
+| Polarization tracking at `LANES = 128`, rotation ahead of a 0.1-symbol delay, within 0.1 dB (50 krad/s) and 0.5 dB (500 krad/s) of the static channel, no swap | `track_ahead_50k` (1), `track_ahead_500k` (2) | 0.009 dB and no mapping change at 50 krad/s. At 500 krad/s the output did not follow the rotation: 12.76 dB lost and 2,281 blocks with a changed mapping | 50 krad/s met, 500 krad/s missed (known issue) |
+| Rotation behind the delay at 50 krad/s within 0.3 dB | `track_behind_50k` (3) | 0.052 dB, no mapping change | met |
+| Static reference of the tracking rows within the 16QAM static target of 0.5 dB | the same three runs | 0.134, 0.140 and 0.126 dB below the input SNR | met |
 
 The tracking runs start from taps that software loads for the channel, trained
-on the static channel by the model's real path, and measure 5,120,000 symbols
+from the matched filter on the static channel by the model's real path, and measure 5,120,000 symbols
 after 256,000 symbols of settling. The figures of each case, the schedules and
 the pass rules are in `doc/eq/performance.rst`.
 
@@ -461,7 +462,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
 | Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`). Yosys proves each of the 40 gate functions used equal to the platform's Verilog model first. Each flop type used is simulated beside the platform's model in Icarus through every change of one input from every state the model reaches, and then replayed in Verilator against the model's trace (`scripts/gate_flop_check.sh`). That check uses 0 and 1 only, with no X or Z input, no simultaneous input changes, no timing checks and no start from X. The reset check in Icarus uses the unmodified models |
 | Lock indication at narrow `LANES` | the reset `LOCK_THR` fits `LANES = 128` only. The specification's section Link settings has software set `1875 * LANES / 8` (937 at 4 lanes, 3,750 at 16), which `trk_lock_thr` checks at 16 and 4 lanes against held offsets. Lock under phase noise at narrow `LANES` is not tested; scaled from the 128-lane figures (not measured), the 16QAM block average at `LANES = 4` has a standard deviation about as large as the scaled threshold, so `LOCK` will drop in many blocks there. `trk_lock80` still uses the reset value at `LANES = 16` |
-| CI takes longer than its half-hour aim | a `.ci/run` of this revision's predecessor on a clean clone with an empty HOME on 8 cores spent 13 minutes in lint and elaboration (6 of them in the equalizer's elaboration at `LANES = 128` alone) and 66 minutes in the test pool with `make mutants` beside it, and then failed in `make formal` on a filter version since taken out (see the equalizer's synthesis row); its coverage step was not timed. The full-width builds set the pace: the four of the phase recovery and the equalizer's took 23 to 43 minutes each on the loaded machine, and the equalizer's target measurements add about 110 CPU minutes, most of them acquisition and tracking. The pool now runs all five full-width builds at once and `make coverage` runs the two blocks side by side, which that run did not, so the whole is expected near 90 minutes, against 49 minutes before the equalizer's targets were added. This was not measured |
+| CI takes longer than its half-hour aim | this revision's `.ci/run` pre-check on 8 cores took 75 minutes, with synthesis running beside it at low priority, against 95 minutes for the landing before. Lint and elaboration now run inside the test pool, the transform unit test builds its twelve sets two at a time at `-O0`, and the pool keeps other lint and elaboration runs off the equalizer's 14 GB elaboration. The old run used about 32,800 CPU seconds, so 8 cores cannot bring it under 65 minutes by ordering alone; the five `LANES = 128` Verilator builds and the equalizer's target runs are most of that. The pool runs four full-width builds at a time, not five, because the memory of five compiling at once was not measured |
 | Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the `LANES = 16` tests start 0.1% beyond the specified range, and the `LANES = 4` tests at 27,307 |
 | Windows one symbol longer than the operating points | the reference documents give N1 = 16, 60, 50 and 220, and a centered window must be odd, so the specification's Link settings and the tests use 17, 61, 51 and 221 |
 | Latency across gaps | with continuous input every beat leaves 54 cycles after it entered, but the last two beats before a gap in `in_valid` wait for the gap to end, because both windows are centered and need the symbols after them |
@@ -470,13 +471,15 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | One serial slip vote for the proof and the checker | `slip_vote_formal.sv` and `lth_slip_scan_checker.sv` now share `lth_slip_vote_serial.sv`, so a fault in that reference would no longer show as a disagreement between two copies |
 | Known-failure list | only the top-level, full-width and performance suites and the cover bins can be listed, because a line must name a case in `dv/cpr/tests/cases` or `dv/eq/tests/cases`; a failing unit or model test cannot be listed and fails CI |
 | The tracker copy proof has no simulation form | `copies_tracker` compares two trackers side by side; in simulation only the marked preload is asserted |
-| Equalizer tracking at 500 krad/s | `track_ahead_500k` seed 2 at `LANES = 128` measured 17.289 dB on the static reference and 5.098 dB rotating (12.19 dB lost against 0.5 dB allowed), with 2,499 blocks whose fitted mapping changed. The SNR falls to 0 dB over about 460 blocks, the mapping swaps and the pattern repeats about every 380 blocks, half a turn of the rotation, so the output does not follow the rotation at that rate. A second attempt ran the test's plant and loaded taps on the model's bit-true path, which equals the RTL on every beat, with other link settings: the phase loop's step (`MU_P` 9 to 12) or stopping the taps changed nothing, and probes of `J` showed it turning at most 0.8e-3 rad a beat against the channel's 1.04e-3 at `MU_J = 19`, the largest step of the operating range, until it stalls and the radius-directed decisions slide into the swapped mapping. With the constant-modulus table and `MU_H = 12` the output followed with no swap but lost 2.1 dB (the best figure), and that setting lost 0.31 dB on `track_behind_50k`, over its 0.3 dB. Listed in `dv/eq/tests/known_failures.txt` |
+| Equalizer tracking at 500 krad/s | `track_ahead_500k` seed 2 at `LANES = 128` measured 18.260 dB on the static reference and 5.498 dB rotating (12.76 dB lost against 0.5 dB allowed), with 2,281 blocks whose fitted mapping changed. With the earlier taps trained from the identity filter it measured 17.289 and 5.098 dB with 2,499 changes, and the analysis below was made then. The SNR falls to 0 dB over about 460 blocks, the mapping swaps and the pattern repeats about every 380 blocks, half a turn of the rotation, so the output does not follow the rotation at that rate. A second attempt ran the test's plant and loaded taps on the model's bit-true path, which equals the RTL on every beat, with other link settings: the phase loop's step (`MU_P` 9 to 12) or stopping the taps changed nothing, and probes of `J` showed it turning at most 0.8e-3 rad a beat against the channel's 1.04e-3 at `MU_J = 19`, the largest step of the operating range, until it stalls and the radius-directed decisions slide into the swapped mapping. With the constant-modulus table and `MU_H = 12` the output followed with no swap but lost 2.1 dB (the best figure), and that setting lost 0.31 dB on `track_behind_50k`, over its 0.3 dB. Listed in `dv/eq/tests/known_failures.txt` |
 | Equalizer narrowed filter on 64QAM | `narrow_64qam` loses 1.43 dB against the static target of 1.0 dB after `NTAPS` goes from 33 to 17 on a converged filter, and the real-arithmetic path loses the same (1.429 dB). Before the cut 0.3% of the energy of `h_xx` and `h_yy` and 0.7% of `h_xy` and `h_yx` lies outside the 17 centre taps, which costs 1.54 dB at once, and the taps recover only slowly (1.54, 1.45, 1.38 and 1.37 dB by quarter of the 128-block window). The taps recover slowly after the cut. The loss of a fully adapted 17-tap filter has not been measured, so whether the tap count alone would meet the target is open. The first attempt measured 1.38 dB with a shorter schedule. Listed in `dv/eq/tests/known_failures.txt` |
 | The equalizer runs one bit-true top-level test at `LANES = 128` | Verilator turns the fully parallel 512-point transforms into about 410 MB of C++, and the build compiles each generated file on its own (`--output-groups 0`): 1,315 CPU seconds and 2.2 GB at peak, about 20 minutes of wall time on a loaded machine. The binary runs about 140 beats a CPU second with the model in lockstep, so `make test` runs `short` (628 beats) and the three tracking rows at that size. Only those runs simulate a size at which the gradient samples start inside the previous beat's half of the block (`LANES = 32` on) |
 | Equalizer synthesis | `make synth-eq` has no figures. In its one run, on a machine loaded by other jobs, abc took from 4 s to over 45 minutes on transform butterflies of the same size, and over 77 minutes on a filter bin pair at 128 lanes, so no job reached timing and the runs were stopped. The whole top at `LANES = 8` maps 16 distinct bin pairs. The latency table is that of the RTL (37 cycles at 128 lanes, under the limit of 40), but it has no timing figure. At 128 lanes the filter's bank exchange drives about 147,000 bank flops from one beat compare, and the tracker's `J` register feeds every lane's multipliers, with no timing figure for either. The flow maps multiplies with `-booth`, which may be why the constant twiddle products take so long in abc; this was not checked |
-| Equalizer layout of one filter bin pair (`make pnr-eq_filter_bin`) | not finished after two attempts. The second, on a version of the RTL with registered bin inputs that was taken out again because the bank-swap proof did not follow its extra cycle, gave 87,950 cells (10,562 um2), a WC setup slack of +24.5 ps after clock tree synthesis and -1.41 ps after global routing (from `bins_q[22]` to `product_re_q[308]`). Its detailed route reached 15.2 GB at 30% of the first iteration and was stopped to leave memory for CI. The first attempt, on the earlier RTL, measured -2.95 ps after global routing and was stopped in detailed routing when the machine ran out of memory |
-| Equalizer `MON_ERR` width at 32 lanes and more | with random ring tables the error sum of a block can pass 32 bits from `LANES = 32` on, and the register keeps the low 32 bits while the model keeps the whole sum (tracker unit test at 32, 64 and 128 lanes, run by hand, for example `MON_ERR_X got 1279793034 expected 5574760330`). The specification says neither that the sum saturates nor that it wraps, and the unit's list runs 4, 8 and 16 lanes only. Ring tables of the link settings do not reach that sum in the tests |
+| Equalizer proofs by argument | the commit proof follows one polarization's copy and covers the other by the argument that both copies are the same code fed the same commit (`doc/eq/formal.rst`), not by asserts on each. The transform proof is of the 8-point inverse at `LANES = 4`; the forward transform is never 8 points (it has `4 * LANES` points, at least 16) and has no proof of its own |
+| Equalizer filter fan-out at 128 lanes is not timed | the job `filter_bin_128` times one bin pair. At 128 lanes the filter's registered tap writes drive all 256 bin pairs, and no job times `lth_eq_filter` at that size |
+| Equalizer layout of one filter bin pair (`make pnr-eq_filter_bin`) | not finished after two attempts, and not run again in this revision. The second attempt, on the bin pair with registered bins that this revision has again, gave 87,950 cells (10,562 um2), a WC setup slack of +24.5 ps after clock tree synthesis and -1.41 ps after global routing (from `bins_q[22]` to `product_re_q[308]`). Its detailed route reached 15.2 GB at 30% of the first iteration and was stopped to leave memory for CI. The first attempt, on the earlier RTL, measured -2.95 ps after global routing and was stopped in detailed routing when the machine ran out of memory |
+| Equalizer tracker unit lint | `make -C dv/eq/unit/tracker lint` fails in Verilator at every size on `SYNCASYNCNET` for `rst_n`, from `lth_eq_tracker_loop_checker.sv`, the same before and after this revision; slang passes there, and `make lint`, which CI runs, is clean |
 | Equalizer relative phase is a noisy figure | the 128-block rms wanders with the window: blocks are correlated (about 0.7 at 16 blocks apart), and a model probe over 512 blocks gave 0.0122 rad for the first attempt's schedule where the test's window gave 0.0117. The settling stage of the static schedule brought every case under 0.01 rad, with the least margin on `static_16qam` seed 1 (0.0082 rad). Two channels per modulation is a thin sample |
-| Equalizer static references for tracking sit 1.1 dB below the input SNR | the tracking targets compare against a static run with the same loaded taps and link setting, which reaches about 17.3 dB at an input of 18.4 dB. The static row at `LANES = 16` uses a longer schedule and reaches within 0.15 dB of the input |
+| Equalizer default gaps are short | every top-level test runs with gaps after 3% of its beats, 1 to 3 cycles each, unless it sets its own; long gaps come only from `gaps`, `identity`, `commits` and `short`. The acquisition tests commit while beats flow, so the beat that takes a commit, and with it the last digit of some figures, depends on the gap pattern |
 | One function arm of the equalizer that ends in `return` | the error clamp of `lth_eq_tracker_lane.sv` still returns early, and Verilator does not count such arms. It cannot act (see `dv/eq/coverage/exclusions.txt`) and is excluded with that reason |
-| Equalizer elaboration at `LANES = 128` needs 14 GB | `make elab-eq-128` took 354 s and peaked at 14.2 GB in Yosys, so `make ci` runs it alone after the other lint and elaboration runs |
+| Equalizer elaboration at `LANES = 128` needs 14 GB | `make elab-eq-128` took 354 s and peaked at 14.2 GB in Yosys, so the test pool of `make ci` starts it only beside one full-width build at most and keeps other lint and elaboration runs off it |
