@@ -138,6 +138,7 @@
     int changes_static;
     int changes_rotating;
     real loss;
+    real static_loss;
     perf_require_lanes(TRACK_LANES);
 
     // Channel of the seed, the same at every width
@@ -151,18 +152,18 @@
     track_run(rate, axis, theta, behind, taps, snr_rotating, blocks_rotating, changes_rotating);
 
     loss = snr_static - snr_rotating;
+    static_loss = PERF_ESN0_16QAM - snr_static;
     $display("INFO %s: static %0.3f dB over %0d blocks, rotating %0.3f dB over %0d blocks", test_name,
              snr_static, blocks_static, snr_rotating, blocks_rotating);
     $display("INFO %s: mapping changes %0d static, %0d rotating", test_name, changes_static,
              changes_rotating);
     $display("INFO perf %s snr_loss_db %0.3f target %0.1f", test_name, loss, allowed_loss);
     $display("INFO perf %s mapping_changes %0d target 0", test_name, changes_rotating);
-    $display("INFO perf %s static_loss_db %0.3f target %0.1f", test_name, PERF_ESN0_16QAM - snr_static,
-             TRACK_STATIC_LOSS);
+    $display("INFO perf %s static_loss_db %0.3f target %0.1f", test_name, static_loss, TRACK_STATIC_LOSS);
     checks++;
     if (changes_static != 0) fail_text($sformatf("static reference changed its mapping %0d times", changes_static));
-    if (PERF_ESN0_16QAM - snr_static > TRACK_STATIC_LOSS)
-      fail_text($sformatf("static reference %0.3f dB below the input, above %0.1f dB", PERF_ESN0_16QAM - snr_static,
+    if (static_loss > TRACK_STATIC_LOSS)
+      fail_text($sformatf("static reference %0.3f dB below the input, above %0.1f dB", static_loss,
                           TRACK_STATIC_LOSS));
     if (loss > allowed_loss) fail_text($sformatf("SNR loss %0.3f dB above %0.1f dB", loss, allowed_loss));
     if (changes_rotating != 0) fail_text($sformatf("mapping changed in %0d blocks", changes_rotating));
