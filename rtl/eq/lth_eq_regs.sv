@@ -463,11 +463,11 @@ module lth_eq_regs
   end
 
   // APB outputs
-  // Reads and errors are gated with rst_n itself because the port must show
-  // zero for the whole time reset is asserted, not from the next edge.
+  // An access in reset is refused with an error and reads zero. Both are
+  // gated with rst_n itself, so they hold from the edge of reset, not the next.
   assign pready  = 1'b1;
   assign prdata  = rst_n ? read_data : '0;
-  assign pslverr = rst_n & access & error;
+  assign pslverr = access & (~rst_n | error);
 
   // The monitors are held by the tracker, so their strobe is not needed here
   logic unused_inputs;

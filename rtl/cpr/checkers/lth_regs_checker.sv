@@ -83,6 +83,9 @@ module lth_regs_checker (
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel & penable);
 
+  a_refused_in_reset :
+  assert property (@(posedge clk) !rst_n |-> pslverr == (psel & penable));
+
   // Commit
   a_mark_on_frame_start :
   assert property (@(posedge clk) disable iff (!rst_n)

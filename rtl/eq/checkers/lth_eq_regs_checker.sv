@@ -48,8 +48,8 @@ module lth_eq_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_adapt_load_write |-> psel & penable & pwrite & !pslverr);
 
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> prdata == '0 && !pslverr && !irq);
+  a_refused_in_reset :
+  assert property (@(posedge clk) !rst_n |-> prdata == '0 && pslverr == (psel & penable) && !irq);
 
   // Mark rule
   a_mark_on_beat :
