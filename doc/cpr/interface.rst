@@ -92,10 +92,12 @@ Reset
 
 ``rst_n`` is asserted asynchronously and must be released synchronously to
 ``clk`` by a reset synchronizer outside the block. While it is low the block
-ignores ``in_valid`` and APB transfers (``pready`` is 1, ``prdata`` is 0,
-``pslverr`` is 0), and ``out_valid``, ``out_frame_start`` and ``irq`` are 0.
-In the first cycle after release the block accepts an input beat and an APB
-transfer.
+ignores ``in_valid``, and ``out_valid``, ``out_frame_start`` and ``irq`` are 0.
+APB transfers are refused: an access phase in reset ends in its first cycle
+with ``pready`` at 1 and ``pslverr`` at 1, a write stores nothing, and a read
+returns 0. Outside an access phase ``pslverr`` is 0 and ``prdata`` is 0 for the
+whole reset. In the first cycle after release the block accepts an input beat
+and an APB transfer.
 
 Reset returns all state to its reset value: the configuration (shadow and
 active copies), the counters and status, the tracker (``base``, integrator,
@@ -489,6 +491,8 @@ Counter read in the cycle it changes             Returns the value before the ch
 ``CTRL.CLEAR_STATS`` in a cycle with an event    The clear wins, the event is not counted
 STATUS write-one-to-clear with a new event       The new event wins, the bit stays 1
 VAR read in the cycle of its update              Returns the previous value
+``VAR_CTRL`` write while a beat is presented     That beat's period check uses the old
+                                                 ``VAR_LOG2``
 ================================================ ==========================================
 
 Registers
@@ -546,7 +550,10 @@ Field            Reset   Legal values and meaning
 ``COMMIT``       0       Write 1 to request a commit. Reads 1 while pending.
                          Writing 0 has no effect.
 ``PRELOAD``      0       Travels with the next commit as a preload
-                         request and clears when that commit is taken
+                         request and clears when that commit is taken.
+                         Every ``CTRL`` write loads it from ``pwdata[1]``,
+                         so a ``CTRL`` write with bit 1 at 0, such as a
+                         ``CLEAR_STATS`` write, withdraws a pending request.
 ``CLEAR_STATS``  0       Write 1 clears every counter, ``VAR``, the
                          accumulator and its beat count, and reads 0
 ``MOD``          0       0 16QAM, 1 32QAM, 2 64QAM, 3 128QAM
@@ -575,10 +582,10 @@ Field            Reset   Legal values and meaning
 ``STATUS``, ``FREQ`` and the counters ``SLIP_CNT``, ``PILOT_CNT``,
 ``PILOT_ERR`` and ``VAR`` of both polarizations are 0 after reset.
 
-A write of ``MODE``, ``WINDOW``, ``SLICER``, ``LOOP`` or ``VOTE`` with any illegal
-field is refused whole. The ``KI`` and ``KP`` limits keep the loop's integral
-gain at or below 1/64 and its proportional gain at or below 1/2 with the
-32-beat delay, which leaves a clear stability margin.
+A write of ``MODE``, ``WINDOW``, ``SLICER``, ``LOOP``, ``VOTE`` or ``VAR_CTRL``
+with any illegal field is refused whole. The ``KI`` and ``KP`` limits keep the
+loop's integral gain at or below 1/64 and its proportional gain at or below
+1/2 with the 32-beat delay, which leaves a clear stability margin.
 
 The grid half-spacing is the distance of the innermost level from zero. For
 example, a 16QAM symbol at level (3, -1) has ``in_sym = (3, -1) * SPACING / 16``.
@@ -761,6 +768,16 @@ transmitted point and ``x_k`` the quantized input, in real arithmetic and
 rounded to 14 bits. The window is ``N2`` in the default build and ``N1`` in a
 build without the ML stage. Only symbols are held to it whose window, and with
 the ML stage the stage-1 windows of every symbol in it, lie at one phase.
+
+This accuracy and the performance targets of the requirements hold at
+``LANES = 128``, the width the requirements ask for, and the tests measure them
+there only. A narrower build has windows of at most ``2 * LANES - 1`` symbols,
+too short for the 128QAM operating point (``N1 = 221``) below 111 lanes, and
+is not held to these targets. At 16 lanes or fewer the windows hold too few
+points of the weighted rings for the one-LSB accuracy. For example, at ``LANES = 4``, where ``N1`` and ``N2`` are at most 7, short runs
+of the reference model outside ``make test`` put noiseless 32, 64 and 128QAM
+at a constant phase hundreds to thousands of LSB from the reference, with the
+ML stage and without it.
 
 The 16QAM constant-phase test loads the A4 table of its operating point
 (18.4 dB), and the other formats load the table of the cap. Without the ML

@@ -95,14 +95,17 @@ Reset
 -----
 
 ``rst_n`` resets the whole block. While it is 0, ``out_valid`` is 0,
-``pready`` is 1, ``prdata`` and ``pslverr`` are 0, ``irq`` is 0, and
-``in_valid`` and APB transfers are ignored. From the first cycle after its
-release, beats and APB transfers are accepted. Reset clears the beat count,
+``irq`` is 0 and ``in_valid`` is ignored. APB transfers are refused: an access
+phase in reset ends in its first cycle with ``pready`` at 1 and ``pslverr`` at
+1, a write stores nothing, and a read returns 0. Outside an access phase
+``pslverr`` is 0 and ``prdata`` is 0 for the whole reset. From the first cycle
+after its release, beats and APB transfers are accepted. Reset clears the beat count,
 every register to its reset value, the active configuration, the loop queue,
 ``J`` to identity, the working taps, the load set and both banks to the
 identity filter, the accumulators, the monitors and the counters. The
 history is empty after reset: the first beat's block reads zero in its first
-half.
+half. The output register is not reset, so ``out_sym`` is undefined from reset
+until the first output beat.
 
 Arithmetic conventions
 ----------------------
@@ -349,15 +352,16 @@ the filter does not use:
 
 ``H_pq[k] = sat(rnd(sum over t of h_pq[t] TW(t * k), 20), 18)``
 
-for every bin ``k < N``, and a clamp sets ``STICKY.TAP_SAT``. The filter uses
-the new bank from beat ``k + U`` on, ``k`` being the period's last beat. The
-third case transforms nothing and swaps nothing. ``UPDATE_PERIOD >= U`` keeps
-every transform and swap apart from the next.
+for every bin ``k < N``. The filter uses the new bank from beat ``k + U`` on,
+``k`` being the period's last beat. A clamp in the transform sets
+``STICKY.TAP_SAT`` no later than ``LATENCY + 16`` cycles after beat ``k + U``
+is accepted. The third case transforms nothing and swaps nothing.
+``UPDATE_PERIOD >= U`` keeps every transform and swap apart from the next.
 
 An initialization is requested by ``CTRL.INIT``, which travels with a commit.
 It becomes pending at the commit's marked beat and is served by the first
-period end at or after that beat. ``STATUS.INIT_PENDING`` reads 1 from the
-cycle in which the commit is requested until the period end that serves it.
+period end at or after that beat. The field table in `Registers`_ gives when
+``STATUS.INIT_PENDING`` reads 1.
 
 Monitors and counters
 ~~~~~~~~~~~~~~~~~~~~~
@@ -381,11 +385,20 @@ threshold except ``2**32 - 1``. At up to 128 lanes a result saturates only
 when a commit lowers ``MON_BLOCK`` while a block is open, because that block
 then ends with more than ``2**B`` beats.
 
-Each result is held until the next block ends. The monitor results, the
-counters and ``J_*`` change no later than ``LATENCY + 16`` cycles after the
-beat that changes them was accepted, so software that needs one beat's value
-reads after the input has paused for that long. ``CNT_SAT_P`` counts saturated
-output samples of polarization ``P``, and ``CNT_UPDATES`` the tap updates.
+Each result is held until the next block ends. The following change no later
+than ``LATENCY + 16`` cycles after the beat that changes them was accepted:
+
+* the monitor results, the counters and ``J_*``
+* the ``STICKY`` bits, except a ``TAP_SAT`` from a clamp in the tap transform,
+  which `Tap engine`_ bounds
+* the working taps read with ``TAP_SEL.SET = 0``, which a period's last beat
+  changes
+* ``STATUS.INIT_PENDING``, which falls after the last beat of the period that
+  serves an initialization
+
+Software that needs one beat's value reads after the input has paused for that
+long. ``CNT_SAT_P`` counts saturated output samples of polarization ``P``, and
+``CNT_UPDATES`` the tap updates.
 Counters stop at ``2**32 - 1`` and clear when ``CTRL.CLEAR`` is written with 1.
 ``STICKY.OUT_SAT`` is set by any saturated output sample.
 
@@ -430,6 +443,7 @@ Shadow write while a commit is pending          The commit takes the shadows as 
                                                 cycle it is taken
 Monitor or counter read in the cycle it changes Returns the previous value
 ``CTRL.CLEAR`` in the cycle a counter counts    The counter reads 0 afterwards
+``STICKY`` write-one-to-clear with a new event  The new event wins, the bit stays 1
 =============================================== ===================================================
 
 Registers
@@ -500,7 +514,14 @@ Field              Reset             Legal values and meaning
                                      initialization request and clears when that
                                      commit is taken
 ``CLEAR``          0                 Write 1 clears the three counters. Reads 0.
-``INIT_PENDING``   0                 See `Tap engine`_
+``INIT_PENDING``   0                 1 while a pending commit carries ``INIT``,
+                                     and from the cycle that commit is taken
+                                     until the period end that serves it. A
+                                     ``CTRL`` write that withdraws ``INIT``
+                                     clears it, unless an earlier
+                                     initialization still waits. ``INIT``
+                                     written with no commit pending does not
+                                     set it.
 ``COMMIT_PENDING`` 0                 ``COMMIT`` requested and not yet taken
 ``ADAPT_H``        0                 Tap updates at period ends
 ``ADAPT_J``        0                 Gradient step of the tracker
