@@ -126,6 +126,13 @@ module lth_eq_regs_tb #(
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  typedef struct {
+    string name;
+    int index;
+    logic [31:0] data;
+    logic [31:0] reset;
+  } reg_write_t;
+
   // Header table
   int entries;
   string entry_name[];
@@ -163,6 +170,7 @@ module lth_eq_regs_tb #(
   logic seen_mark;
   int cycle;
   int marks;
+  int reset_marks;
 
   // Results
   int errors;
@@ -416,7 +424,7 @@ module lth_eq_regs_tb #(
     if (!rst_n) begin
       model_reset();
       rdata = '0;
-      error = 0;
+      error = psel && penable;
       mark = 0;
       irq_out = 0;
       cfg = m_active;
@@ -611,6 +619,7 @@ module lth_eq_regs_tb #(
     seen_pslverr = pslverr;
     seen_mark = regs_ingress_mark_s0;
     if (rst_n && regs_ingress_mark_s0) marks++;
+    if (!rst_n && regs_ingress_mark_s0) reset_marks++;
     check(pready === 1'b1, "pready low");
     check(pslverr === want_error, $sformatf(
           "pslverr %b, want %b at 0x%03x", pslverr, want_error, paddr));
@@ -1579,18 +1588,19 @@ module lth_eq_regs_tb #(
     drive_pwrite = 0;
     drive_paddr = offset_of("ID");
     tick();
-    check(seen_prdata == 0 && !seen_pslverr && !irq && !seen_mark, "outputs during reset");
+    check(seen_prdata == 0 && seen_pslverr && !irq && !seen_mark, "read in reset not refused");
     drive_pwrite = 1;
     drive_pstrb  = 4'b1111;
     drive_paddr  = offset_of("TIMING");
     tick();
-    check(!seen_pslverr && !seen_mark, "error or mark during reset");
+    check(seen_pslverr && !seen_mark, "write in reset not refused");
 
     // Setup in the last reset cycle, access and a beat right after release
     drive_paddr   = offset_of("MONITOR");
     drive_pwdata  = 5;
     drive_penable = 0;
     tick();
+    check(seen_prdata == 0 && !seen_pslverr && !seen_mark, "setup phase in reset");
     drive_rst_n   = 1;
     drive_penable = 1;
     tick();
@@ -1615,6 +1625,89 @@ module lth_eq_regs_tb #(
     tick();
     check(regs_all_cfg.mon_block == 5 && regs_all_cfg.ntaps == NTAPS_W'(TAPS),
           "commit after reset");
+  endtask
+
+  task automatic t_access_in_reset();
+    logic [31:0] data;
+    bit error;
+    int marks_before;
+    reg_write_t writes[$];
+    logic [11:0] reads[$];
+
+    // Legal values away from reset, reset values from the specification
+    writes.push_back('{"ADAPT", 0, 32'h7, 32'h0});
+    writes.push_back('{"CTRL", 0, 32'h103, 32'h0});
+    writes.push_back('{"IRQ_MASK", 0, 32'hF, 32'h0});
+    writes.push_back('{"STEP", 0, 32'h030B_1405, (24 << 0) | (32 << 8) | (14 << 16)});
+    writes.push_back('{"NTAPS", 0, 32'h1, TAPS});
+    writes.push_back('{"PERIOD", 0, U_SPEC, 32'd1024});
+    writes.push_back('{"MONITOR", 0, 32'h3, 32'h8});
+    writes.push_back('{"XCORR_THR", 0, 32'h1234_5678, 32'hFFFF_FFFF});
+    writes.push_back('{"STICKY", 0, 32'hF, 32'h0});
+    writes.push_back('{"RING", 0, 32'hF_FFFF, 32'h0});
+    writes.push_back('{"RING", 31, 32'h5_A5A5, 32'h0});
+    writes.push_back('{"RING", 63, 32'h1, 32'h0});
+    writes.push_back('{"TAP_SEL", 0, 32'h1000 | (1 << 8) | CENTRE, 32'h0});
+    writes.push_back('{"TAP_RE", 0, 32'h00A_BCDE, 32'h0});
+    writes.push_back('{"TAP_IM", 0, 32'h0F_EDCB, 32'h0});
+
+    reset_block();
+    foreach (writes[k]) write_reg(writes[k].name, writes[k].data, writes[k].index);
+    read_expect("STATUS", 32'h3);
+
+    // Reset with a commit pending and beats arriving
+    drive_rst_n = 0;
+    drive_valid = 1;
+    marks_before = reset_marks;
+    tick();
+    foreach (writes[k]) begin
+      apb_write(offset_of(writes[k].name, writes[k].index), writes[k].data, error);
+      check(error, $sformatf("write of %s[%0d] in reset not refused", writes[k].name,
+                             writes[k].index));
+    end
+    apb_write(offset_of("ID"), 32'h0, error);
+    check(error, "write of ID in reset not refused");
+    apb_write(offset_of("ADAPT"), 32'h7, error, 4'b0011);
+    check(error, "partial write in reset not refused");
+
+    foreach (writes[k]) reads.push_back(offset_of(writes[k].name, writes[k].index));
+    foreach (entry_name[i]) if (entry_access[i] == ACCESS_RO) reads.push_back(12'(entry_offset[i]));
+    reads.push_back(12'h00C);
+    reads.push_back(12'h022);
+    foreach (reads[k]) begin
+      apb_read(reads[k], data, error);
+      check(error && data == 0, $sformatf("read of 0x%03x in reset: 0x%08x err %b", reads[k],
+                                          data, error));
+    end
+    check(reset_marks == marks_before, "mark in reset");
+
+    // Read set up in the last reset cycle, access right after release
+    drive_psel = 1;
+    drive_penable = 0;
+    drive_pwrite = 0;
+    drive_paddr = offset_of("XCORR_THR");
+    tick();
+    drive_rst_n = 1;
+    drive_valid = 0;
+    drive_penable = 1;
+    tick();
+    check(!seen_pslverr && seen_prdata == 32'hFFFF_FFFF, $sformatf(
+          "read in the first cycle after reset: 0x%08x err %b", seen_prdata, seen_pslverr));
+    drive_psel = 0;
+    drive_penable = 0;
+
+    // Nothing written in reset stayed
+    foreach (writes[k]) read_expect(writes[k].name, writes[k].reset, writes[k].index);
+    read_expect("STATUS", 0);
+    check(regs_all_cfg === reset_config(), "configuration after reset");
+
+    // Load set back to the identity filter
+    write_reg("TAP_SEL", 32'h1000 | (1 << 8) | CENTRE);
+    read_expect("TAP_RE", 0);
+    read_expect("TAP_IM", 0);
+    write_reg("TAP_SEL", 32'h1000 | CENTRE);
+    read_expect("TAP_RE", TAP_ONE);
+    read_expect("TAP_IM", 0);
   endtask
 
   task automatic t_random();
@@ -1691,6 +1784,7 @@ module lth_eq_regs_tb #(
       "sticky_irq": t_sticky_irq();
       "tracker_values": t_tracker_values();
       "reset_mid_traffic": t_reset_mid_traffic();
+      "access_in_reset": t_access_in_reset();
       "random": t_random();
       default: fail("unknown test");
     endcase
@@ -1707,7 +1801,7 @@ module lth_eq_regs_tb #(
   initial begin
     static
     string
-    tests[14] = '{
+    tests[15] = '{
         "reset_values",
         "round_trip",
         "errors",
@@ -1721,6 +1815,7 @@ module lth_eq_regs_tb #(
         "sticky_irq",
         "tracker_values",
         "reset_mid_traffic",
+        "access_in_reset",
         "random"
     };
     int seed;
