@@ -210,12 +210,21 @@ Targets of the requirements, default build at `LANES = 128`, measured by the
 | same, 64QAM 24.5 dB, 1.3e-5, N1 = 51 | `ber_64qam` | 152 against 140 | pass |
 | same, 128QAM 26.6 dB, 1.7e-6, N1 = 221 | `ber_128qam` | 431 against 420 | pass |
 | Output SNR from EVM within 0.1 dB of the input, zero linewidth | `evm_16qam`, `_32qam`, `_64qam`, `_128qam` | +0.035, +0.040, +0.037, -0.033 dB | pass |
-| Zero-linewidth BER against erfc theory (99.9% interval) | `erfc_16qam`, `erfc_64qam` | 155 errors (115 to 197), 262 errors (177 to 276) | pass |
+| Zero-linewidth BER against erfc theory (99.9% interval) | `erfc_16qam`, `erfc_64qam` | 155 errors (115 to 197) in 2,062,368 bits, 262 errors (177 to 276) in 3,093,552 bits | pass |
 | 95% of 200 quarter-turn slips corrected within four pilot periods, one count each | `slips_16`, `slips_64`, `slips_256` | 100%, worst 31, 127, 510 symbols | pass |
 | Noiseless constant phase within 1 LSB of the sample phase | `const_phase_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 1 LSB; against the applied angle worst 4, 3, 3, 1 LSB | pass |
 | same, build without the ML stage | `const_phase_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 7, 6, 9, 11 LSB | miss |
 
+The requirements ask for 128 lanes, and the targets hold and are measured at
+that width only. A narrower build has windows of at most `2 * LANES - 1`
+symbols and is not held to them. At 16 lanes or fewer it misses the
+constant-phase target by 100 LSB or more in some formats, in short runs of the
+reference model outside `make test` (the specification's section
+Constant-phase accuracy). SNR from EVM is the mean energy of the transmitted data points over
+the mean squared distance of `out_sym` from them, pilots left out.
+
 The same targets in the three reduced builds at `LANES = 128` (same suite).
+Their erfc rows count the same bits as the default build's, with the same intervals.
 The build without cross slicing cannot be set to 32 or 128QAM, so only its
 square formats are measured:
 
@@ -245,9 +254,11 @@ sum's range assertion, because the stage-2 banks reset to an N2 above the
 limit of 4 lanes. The banks now reset to the clamped N2, and the same seeds
 drive the same traffic through the changed RTL without a failure.
 
-Zero-linewidth tests use N1 = 255 and N2 = 63 for 32, 64 and 128QAM, the
-longest windows, and N1 = 17 for 16QAM, as the Link settings of the
-specification give them.
+The EVM and erfc tests use N1 = 255 and N2 = 63 for 32, 64 and 128QAM, the
+longest windows, as the Link settings of the specification give them for a
+link without phase noise. 16QAM keeps N1 = 17 there, and the build without the
+ML stage takes N1 = 255 for it too. The constant-phase tests use the operating
+point's N1 (17, 61, 51 and 221) with N2 = min(N1, 63).
 
 One-lane timing on ASAP7, slow corner, 480 MHz (2,083 ps), synthesis netlist
 without placement (`make synth-lane`, run on this revision's RTL):
@@ -471,7 +482,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 
 | Issue | Reason or best figure |
 | --- | --- |
-| The build without the ML stage misses the 1-LSB invariant and the EVM target for 32 and 128QAM | `const_phase_noml_*` at `LANES = 128`: worst 7, 6, 9 and 11 LSB against the sample phase for 16, 32, 64 and 128QAM (rms against the applied angle 1.66, 2.53, 2.01 and 4.12 LSB). In that test every format of that build now loads the mean-to-variance table of the cap, which weights only the diagonal rings, so stage 1 follows the rounding of those few points rather than that of the whole window. The arithmetic of stage 1 is no longer the limit: a bit-true Python model of stage 1 alone on the same kind of input stayed within 1.2 LSB (0.4 LSB rms) of the same estimator in real arithmetic, and missed the reference as often. `evm_noml_32qam` and `_128qam` measured -0.101 and -1.202 dB against the 0.1 dB target. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
+| The build without the ML stage misses the 1-LSB invariant and the EVM target for 32 and 128QAM | `const_phase_noml_*` at `LANES = 128`: worst 7, 6, 9 and 11 LSB against the sample phase for 16, 32, 64 and 128QAM (rms against the applied angle 1.66, 2.53, 2.01 and 4.12 LSB). In that test every format of that build now loads the mean-to-variance table of the cap, which weights only the diagonal rings, so stage 1 follows the rounding of those few points rather than that of the whole window. The arithmetic of stage 1 is no longer the limit: a bit-true Python model of stage 1 alone on the same kind of input stayed within 1.2 LSB (0.4 LSB rms) of the same estimator in real arithmetic, and missed the reference as often. Narrower builds have shorter windows and miss by more, in short runs of the reference model by 27 LSB for 128QAM at `LANES = 64` and by hundreds to thousands of LSB in every format at `LANES = 4`. `evm_noml_32qam` and `_128qam` measured -0.101 and -1.202 dB against the 0.1 dB target. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/cpr/tests/known_failures.txt` |
 | Four branches count as uncovered | two `if` arms of `lth_cordic_rotate.sv` that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return`. The saturating arm of the statistics counters in `lth_regs_stats.sv` needs a counter at 2**32 - 1, as `CNT_SAT` does. The clamp in `select_copies` of `lth_window_sum.sv` is not taken at any size that the coverage run simulates |
 | Full-size timing is spoiled by unbuffered fan-out (`make synth`) | no tool run holds the block at 128 lanes flat. Each distinct module is mapped with its children as black boxes and timed with their extracted models, so a register that feeds the same input of 256 child models is driven by one small cell. Stage 1, stage 2, the slip corrector and the top miss timing this way (-4,939.9, -3,281.5, -6,215.8 and -2,604.6 ps), for example `weight_cfg_q[4143]` of stage 1 into `in_rshift[2]` of every lane term through one INVx1. A buffering step on each module netlist before timing, such as the flow's `repair_design`, is still missing, so the full-size slack of the units above the leaves is not a timing result yet. Constants and unused outputs are also not optimized across module boundaries, and a model keeps the slews and loads of its own run. The four flat runs at `LANES = 4` (`make synth-flat`) have finished and meet timing |
