@@ -204,7 +204,22 @@ module lth_regs_tb #(
 
   // Reset configuration, with the window lengths clamped for small builds
   function automatic lth_cfg_t reset_config();
-    lth_cfg_t c = lth_pkg::CFG_RESET;
+    lth_cfg_t c;
+    c.mod = LTH_QAM16;
+    c.joint = 1'b0;
+    c.trk_en = 1'b0;
+    c.preload_req = 1'b0;
+    c.n1 = 8'd17;
+    c.n2 = 6'd15;
+    c.spacing = 14'd1024;
+    c.rshift = 3'd4;
+    c.ki = 5'd10;
+    c.kp = 5'd0;
+    c.preload = 16'sd0;
+    c.lock_thr = 16'd30000;
+    c.vote = 3'd2;
+    c.weights = '0;
+    c.pilot_seq = '0;
     if (c.n1 > 2 * LANES - 1) c.n1 = 8'(2 * LANES - 1);
     if (c.n2 > 2 * LANES - 1) c.n2 = 6'(2 * LANES - 1);
     return c;
@@ -351,10 +366,11 @@ module lth_regs_tb #(
     string name;
     longint period;
 
+    // An access phase in reset is refused and reads zero
     if (!rst_n) begin
       model_reset();
       rdata = '0;
-      error = 0;
+      error = psel && penable;
       mark = 0;
       irq_out = 0;
       cfg = m_active;
@@ -899,14 +915,14 @@ module lth_regs_tb #(
     write_ok("CTRL", field("CTRL_COMMIT_MASK"));
     read_expect("CTRL", field("CTRL_COMMIT_MASK"));
     beat(0);
-    check(!seen_mark, "beat without frame_length start took the commit");
+    check(!seen_mark, "beat without frame start took the commit");
     drive_frame_start = 1;
     tick();
-    check(!seen_mark, "frame_length start without in_valid took the commit");
+    check(!seen_mark, "frame start without in_valid took the commit");
     drive_frame_start = 0;
     check(regs_all_cfg === reset_config(), "active copy moved early");
     beat(1);
-    check(seen_mark, "frame_length start beat did not take the commit");
+    check(seen_mark, "frame start beat did not take the commit");
     check(regs_all_cfg === reset_config(), "active copy moved in the commit cycle");
     tick();
     check(regs_all_cfg === want, "active copy after the commit");
@@ -1076,7 +1092,7 @@ module lth_regs_tb #(
         end
         tick();
         if (first) check(seen_mark, $sformatf("back-to-back commit %0d not taken", k));
-        else check(!seen_mark, "commit without frame_length start");
+        else check(!seen_mark, "commit without frame start");
         if (c == 1 && k > 0) check(regs_all_cfg.vote == 3'((k - 1) % 4 + 1), "commit value");
       end
     end
@@ -1335,21 +1351,22 @@ module lth_regs_tb #(
     tick();
     check(irq, "no status before reset");
 
-    // Reset with a read of ID and a refused write under way
+    // Reset with a read of ID and a write of VOTE under way
     drive_rst_n = 0;
     drive_psel = 1;
     drive_penable = 1;
     drive_pwrite = 0;
     drive_paddr = offset_of("ID");
     tick();
-    check(seen_prdata == 0 && !seen_pslverr && !irq, "outputs during reset");
+    check(seen_prdata == 0 && seen_pslverr && !irq, "outputs during reset");
     drive_pwrite = 1;
     drive_pstrb  = 4'b1111;
-    drive_paddr  = offset_of("TIMING");
+    drive_paddr  = offset_of("VOTE");
+    drive_pwdata = 3;
     tick();
-    check(!seen_pslverr, "error during reset");
+    check(seen_pslverr, "error during reset");
 
-    // Setup in the last reset cycle, access and a frame_length start right after release
+    // Setup in the last reset cycle, access and a frame start right after release
     drive_paddr   = offset_of("MODE");
     drive_pwdata  = 32'(field("MODE_JOINT_MASK"));
     drive_penable = 0;
@@ -1377,6 +1394,67 @@ module lth_regs_tb #(
     check(seen_mark, "commit after reset not taken");
     tick();
     check(regs_all_cfg.joint && regs_all_cfg.vote == 2, "commit after reset");
+  endtask
+
+  task automatic t_reset_access();
+    logic [31:0] data;
+    bit error;
+    string names[6] = '{"MODE", "WINDOW", "WEIGHT", "IRQ_MASK", "VAR_CTRL", "CTRL"};
+    int indices[6] = '{0, 0, 7, 0, 0, 0};
+    logic [31:0] values[6];
+    logic [31:0] resets[6];
+    logic [31:0] window_reset;
+
+    // Written values and reset values
+    window_reset = 32'(N1_LIMIT < 17 ? N1_LIMIT : 17);
+    if (HAS_ML) window_reset |= 32'(N2_LIMIT < 15 ? N2_LIMIT : 15) << 16;
+    values = '{32'h0000_0012, 32'h0003_0003, 32'h0000_005A, 32'h0000_001F, 32'h0000_0003,
+               32'h0000_0003};
+    resets = '{32'h0, window_reset, 32'h0, 32'h0, 32'd10, 32'h0};
+
+    reset_block();
+    drive_rst_n = 0;
+    tick();
+
+    // Writes in reset
+    foreach (names[k]) begin
+      apb_write(offset_of(names[k], indices[k]), values[k], error);
+      check(error, $sformatf("write of %s[%0d] in reset not refused", names[k], indices[k]));
+    end
+
+    // Reads in reset, including registers that are never zero outside it
+    foreach (names[k]) begin
+      apb_read(offset_of(names[k], indices[k]), data, error);
+      check(error && data === 0, $sformatf(
+            "%s[%0d] in reset reads 0x%08x err %b", names[k], indices[k], data, error));
+    end
+    apb_read(offset_of("ID"), data, error);
+    check(error && data === 0, $sformatf("ID in reset reads 0x%08x err %b", data, error));
+    apb_read(offset_of("TIMING"), data, error);
+    check(error && data === 0, $sformatf("TIMING in reset reads 0x%08x err %b", data, error));
+
+    // Setup in the last reset cycle, access in the first cycle after release
+    drive_psel = 1;
+    drive_penable = 0;
+    drive_pwrite = 0;
+    drive_paddr = offset_of("WINDOW");
+    drive_pstrb = 4'b0000;
+    tick();
+    check(!seen_pslverr && seen_prdata === 0, "setup phase in reset");
+    drive_rst_n = 1;
+    drive_penable = 1;
+    tick();
+    check(!seen_pslverr && seen_prdata === window_reset, $sformatf(
+          "WINDOW in the first cycle after reset reads 0x%08x err %b", seen_prdata, seen_pslverr));
+    drive_psel = 0;
+    drive_penable = 0;
+
+    // Nothing written in reset was stored
+    foreach (names[k]) read_expect(names[k], resets[k], indices[k]);
+    beat(1);
+    check(!seen_mark, "commit written in reset was taken");
+    tick();
+    check(regs_all_cfg === reset_config(), "configuration after writes in reset");
   endtask
 
   task automatic t_random();
@@ -1431,6 +1509,7 @@ module lth_regs_tb #(
       "var_periods": t_var_periods();
       "irq": t_irq();
       "reset_mid_traffic": t_reset_mid_traffic();
+      "reset_access": t_reset_access();
       "random": t_random();
       default: fail("unknown test");
     endcase
@@ -1445,7 +1524,7 @@ module lth_regs_tb #(
   endtask
 
   initial begin
-    string tests[14] = '{
+    string tests[15] = '{
         "reset_values",
         "round_trip",
         "errors",
@@ -1459,6 +1538,7 @@ module lth_regs_tb #(
         "var_periods",
         "irq",
         "reset_mid_traffic",
+        "reset_access",
         "random"
     };
     int seed;
