@@ -94,10 +94,10 @@ Reset
 ``clk`` by a reset synchronizer outside the block. While it is low the block
 ignores ``in_valid``, and ``out_valid``, ``out_frame_start`` and ``irq`` are 0.
 APB transfers are refused: an access phase in reset ends in its first cycle
-with ``pready`` at 1 and ``pslverr`` at 1, a write stores nothing, and a read
-returns 0. Outside an access phase ``pslverr`` is 0 and ``prdata`` is 0 for the
-whole reset. In the first cycle after release the block accepts an input beat
-and an APB transfer.
+with ``pready`` at 1 and ``pslverr`` at 1, and a write stores nothing.
+``prdata`` is 0 in every cycle of reset, and ``pslverr`` is 0 outside an access
+phase. In the first cycle after release the block accepts an input beat and an
+APB transfer.
 
 Reset returns all state to its reset value: the configuration (shadow and
 active copies), the counters and status, the tracker (``base``, integrator,

@@ -97,9 +97,9 @@ Reset
 ``rst_n`` resets the whole block. While it is 0, ``out_valid`` is 0,
 ``irq`` is 0 and ``in_valid`` is ignored. APB transfers are refused: an access
 phase in reset ends in its first cycle with ``pready`` at 1 and ``pslverr`` at
-1, a write stores nothing, and a read returns 0. Outside an access phase
-``pslverr`` is 0 and ``prdata`` is 0 for the whole reset. From the first cycle
-after its release, beats and APB transfers are accepted. Reset clears the beat count,
+1, and a write stores nothing. ``prdata`` is 0 in every cycle of reset, and
+``pslverr`` is 0 outside an access phase. From the first cycle after its
+release, beats and APB transfers are accepted. Reset clears the beat count,
 every register to its reset value, the active configuration, the loop queue,
 ``J`` to identity, the working taps, the load set and both banks to the
 identity filter, the accumulators, the monitors and the counters. The
