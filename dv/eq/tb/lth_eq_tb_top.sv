@@ -222,9 +222,12 @@ module lth_eq_tb_top #(
   int apb_done_id;
   logic [31:0] apb_rdata[int];
   bit apb_err[int];
+  bit apb_reset_access[int];
   int apb_phase;
   apb_req_t apb_cur;
   int apb_active_id;
+  bit apb_queued;
+  bit apb_serve_in_reset;
 
   // Failure report
   // A wrong output beat ends the test at once. A wrong register value or
@@ -551,11 +554,26 @@ module lth_eq_tb_top #(
     cycle++;
 
     if (!rst_n) begin
+      access = psel && penable;
       if (out_valid !== 1'b0) report_fail_text("out_valid in reset");
       if (irq !== 1'b0) report_fail_text("irq in reset");
       if (pready !== 1'b1) report_fail_text("pready in reset");
+
+      // Access phases in reset are refused
+      if (pslverr !== access)
+        report_register_fail($sformatf("pslverr in reset[0x%03h]%s", paddr,
+                                       !access ? "-" : pwrite ? "w" : "r"), access, pslverr);
       if (prdata !== 32'd0) report_fail_text("prdata in reset");
-      if (pslverr !== 1'b0) report_fail_text("pslverr in reset");
+      if (access && apb_queued) begin
+        apb_rdata[apb_active_id] = prdata;
+        apb_err[apb_active_id] = pslverr;
+        apb_reset_access[apb_active_id] = 1;
+        apb_done_id = apb_active_id;
+        if (verbose)
+          $display("[%0d] apb %0s 0x%03h in reset, err %0d", cycle, pwrite ? "write" : "read",
+                   paddr, pslverr);
+      end
+
       if (!in_reset) begin
         in_reset = 1;
         scoreboard_reset();
@@ -665,7 +683,8 @@ module lth_eq_tb_top #(
 
   // APB driver, back-to-back transfers without idle cycles
   // A queued transfer may start its setup phase in the last reset cycle, so
-  // that its access phase is the first cycle after release.
+  // that its access phase is the first cycle after release. With
+  // apb_serve_in_reset the queue is served through the whole reset.
   function automatic void drive_apb(bit reset_cycle, bit last_reset_cycle);
     if (apb_phase == 1) begin
       penable <= 1'b1;
@@ -673,7 +692,8 @@ module lth_eq_tb_top #(
       return;
     end
 
-    if (reset_cycle && !last_reset_cycle) begin
+    apb_queued = 0;
+    if (reset_cycle && !last_reset_cycle && !apb_serve_in_reset) begin
       psel <= 1'($urandom);
       penable <= apb_phase == 3;
       apb_phase = (apb_phase == 3) ? 0 : 3;
@@ -688,6 +708,7 @@ module lth_eq_tb_top #(
     if (apb_q.size() > 0) begin
       apb_cur = apb_q.pop_front();
       apb_active_id = apb_cur.id;
+      apb_queued = 1;
       psel <= 1'b1;
       penable <= 1'b0;
       pwrite <= apb_cur.write;
@@ -728,6 +749,8 @@ module lth_eq_tb_top #(
     in_smp = '0;
     reset_left = 4;
     apb_phase = 0;
+    apb_queued = 0;
+    apb_serve_in_reset = 0;
     gap_seed(seed);
     gap_count = 0;
     gap_cycles = 0;

@@ -518,6 +518,120 @@ class lth_eq_tests;
     end
   endtask
 
+  function automatic apb_req_t request(bit write, logic [11:0] addr, logic [31:0] data,
+                                       logic [3:0] strb = 4'hF);
+    apb_req_t r;
+    r.id = 0;
+    r.write = write;
+    r.addr = addr;
+    r.data = data;
+    r.strb = strb;
+    return r;
+  endfunction
+
+  // APB transfers while reset is held in mid-traffic. Every access phase in
+  // reset is refused, and the registers written in it read their reset values
+  // after release.
+  task automatic test_reset_apb();
+    cfg_t c;
+    apb_req_t reqs[$];
+    int ids[$];
+    int first;
+    int cycles;
+    logic [31:0] data;
+    bit err;
+    plant_static(0, 0.3, 20.0, int'(seed));
+    c = cfg_link(0, 0);
+    write_cfg(c);
+    commit();
+    run_plant(2 * U + 17);
+    wait_cycles(LATENCY / 2);
+
+    // Legal values away from the reset values, so that a stored write shows
+    reqs.push_back(request(1, ADDR_ADAPT, 7));
+    reqs.push_back(request(0, ADDR_ADAPT, 0));
+    reqs.push_back(request(0, ADDR_STATUS, 0));
+    reqs.push_back(request(1, ADDR_CTRL, 3));
+    reqs.push_back(request(0, ADDR_STATUS, 0));
+    reqs.push_back(request(0, ADDR_CTRL, 0));
+    reqs.push_back(request(1, ADDR_IRQ_MASK, 4'hF));
+    reqs.push_back(request(0, ADDR_ID, 0));
+    reqs.push_back(request(1, ADDR_STEP, 32'h0305_0C09));
+    reqs.push_back(request(1, ADDR_NTAPS, 1));
+    reqs.push_back(request(1, ADDR_PERIOD, 32'(U + 5)));
+    reqs.push_back(request(1, ADDR_MONITOR, 3));
+    reqs.push_back(request(1, ADDR_XCORR_THR, 32'h0000_1234));
+    reqs.push_back(request(1, ADDR_RING + 12'(4 * 5), 32'h0005_4321));
+    reqs.push_back(request(1, ADDR_RING + 12'(4 * 63), 32'h000F_FFFF));
+    reqs.push_back(request(0, ADDR_RING + 12'(4 * 5), 0));
+    reqs.push_back(request(1, ADDR_TAP_SEL, {19'd0, 1'b1, 2'd0, 2'd0, 2'd0, 6'(C)}));
+    reqs.push_back(request(1, ADDR_TAP_RE, 32'h000A_BCDE));
+    reqs.push_back(request(1, ADDR_TAP_IM, 32'h0001_2345));
+    reqs.push_back(request(0, ADDR_TAP_RE, 0));
+    reqs.push_back(request(0, ADDR_BUILD, 0));
+    reqs.push_back(request(0, ADDR_J_A_RE, 0));
+    reqs.push_back(request(0, ADDR_CNT_UPDATES, 0));
+    reqs.push_back(request(1, ADDR_ADAPT, 5, 4'h1));
+    reqs.push_back(request(1, ADDR_ADAPT, 6));
+
+    // The ADAPT write has its setup phase before reset and its access phase
+    // in the first reset cycle. Every later transfer has both phases in reset.
+    ids.push_back(apb_post(reqs[0].write, reqs[0].addr, reqs[0].data, reqs[0].strb));
+    @(posedge clk);
+    if (!rst_n || !psel || penable || apb_active_id != ids[0])
+      fail_text("setup phase before reset not driven");
+    if (stim_q.size() == 0 || expect_q.size() == 0) fail_text("no beats in flight at reset");
+    apb_serve_in_reset = 1;
+    for (int i = 1; i < reqs.size(); i++) begin
+      ids.push_back(apb_post(reqs[i].write, reqs[i].addr, reqs[i].data, reqs[i].strb));
+    end
+
+    // Its setup phase falls in the last reset cycle, so that the access phase
+    // is the first cycle after release
+    first = apb_post(0, ADDR_ID, 0);
+    cycles = 2 * reqs.size();
+    reset_dut(cycles);
+    apb_serve_in_reset = 0;
+
+    foreach (ids[i]) begin
+      apb_wait(ids[i], data, err);
+      checks++;
+      if (!apb_reset_access.exists(ids[i]))
+        fail_text($sformatf("access phase of transfer %0d not in reset", i));
+      apb_reset_access.delete(ids[i]);
+      if (err != 1'b1)
+        report_register_fail($sformatf("reset pslverr[0x%03h]%s", reqs[i].addr,
+                                       reqs[i].write ? "w" : "r"), 1, err);
+      if (!reqs[i].write && data !== 32'd0)
+        report_register_fail($sformatf("reset prdata[0x%03h]", reqs[i].addr), 0, data);
+    end
+    apb_wait(first, data, err);
+    checks++;
+    if (apb_reset_access.exists(first)) fail_text("access after release was in reset");
+    if (err) report_register_fail("pslverr after release", 0, err);
+    if (data !== 32'h4C544845) report_register_fail("prdata after release", 32'h4C544845, data);
+    if (accepted < 1) fail_text("no beat accepted after reset");
+
+    // Reset values of every register written in reset
+    expect_read(ADDR_ADAPT, 0);
+    expect_read(ADDR_CTRL, 0);
+    expect_read(ADDR_STATUS, 0);
+    expect_read(ADDR_IRQ_MASK, 0);
+    expect_read(ADDR_STEP, {4'd0, 4'd0, 3'd0, 5'd14, 2'd0, 6'd32, 2'd0, 6'd24});
+    expect_read(ADDR_NTAPS, 32'(TAPS_MAX));
+    expect_read(ADDR_PERIOD, 1024);
+    expect_read(ADDR_MONITOR, 8);
+    expect_read(ADDR_XCORR_THR, 32'hFFFF_FFFF);
+    expect_read(ADDR_RING + 12'(4 * 5), 0);
+    expect_read(ADDR_RING + 12'(4 * 63), 0);
+    expect_read(ADDR_TAP_SEL, 0);
+    reg_write(ADDR_TAP_SEL, {19'd0, 1'b1, 2'd0, 2'd0, 2'd0, 6'(C)});
+    expect_read(ADDR_TAP_RE, 32'h0010_0000);
+    expect_read(ADDR_TAP_IM, 0);
+    settle();
+    read_state();
+  endtask
+
   // NTAPS narrowed on a converged filter zeroes the taps outside the window
   task automatic test_ntaps();
     cfg_t c;
@@ -720,6 +834,7 @@ class lth_eq_tests;
       "sop_fast": test_sop_fast();
       "gaps": test_gaps();
       "reset": test_reset();
+      "reset_apb": test_reset_apb();
       "ntaps_narrow": test_ntaps();
       "init_status": test_init_status();
       "commits": test_commits();
