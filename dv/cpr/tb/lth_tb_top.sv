@@ -193,6 +193,7 @@ module lth_tb_top #(
   int gap_left;
   int reset_left;
   bit junk_in_reset;
+  bit apb_in_reset;
   lth_rng gap_rng;
   lth_gaps gaps;
 
@@ -567,7 +568,17 @@ module lth_tb_top #(
       if (irq !== 1'b0) report_fail_text("irq in reset");
       if (pready !== 1'b1) report_fail_text("pready in reset");
       if (prdata !== 32'd0) report_fail_text("prdata in reset");
-      if (pslverr !== 1'b0) report_fail_text("pslverr in reset");
+      if (pslverr !== (psel && penable))
+        report_fail_text($sformatf("pslverr in reset expected=%0b got=%0b", psel && penable,
+                                   pslverr));
+
+      // A queued transfer also completes in reset. Junk ones leave no record.
+      if (psel && penable && apb_phase == 2) begin
+        apb_rdata[apb_active_id] = prdata;
+        apb_err[apb_active_id] = pslverr;
+        apb_done_id = apb_active_id;
+      end
+
       if (!in_reset) begin
         in_reset = 1;
         scoreboard_reset();
@@ -618,7 +629,8 @@ module lth_tb_top #(
 
   // Input driver
   // All inputs change on the falling edge. During reset we keep in_valid high with
-  // junk and run junk APB transfers, which the block has to ignore.
+  // junk and run junk APB transfers. The block has to ignore the beats and
+  // refuse the transfers.
   always @(negedge clk) begin
     lth_beat beat;
     bit reset_cycle;
@@ -664,7 +676,8 @@ module lth_tb_top #(
 
   // APB driver, back-to-back transfers without idle cycles
   // A queued transfer may start its setup phase in the last reset cycle, so
-  // that its access phase is the first cycle after release.
+  // that its access phase is the first cycle after release. With apb_in_reset
+  // set, queued transfers run through the whole reset instead of junk.
   function automatic void drive_apb(bit reset_cycle, bit last_reset_cycle);
     if (apb_phase == 1) begin
       penable <= 1'b1;
@@ -672,7 +685,7 @@ module lth_tb_top #(
       return;
     end
 
-    if (reset_cycle && !last_reset_cycle) begin
+    if (reset_cycle && !last_reset_cycle && !apb_in_reset) begin
       psel <= junk_in_reset;
       penable <= junk_in_reset && apb_phase == 3;
       apb_phase = (apb_phase == 3) ? 0 : 3;

@@ -730,6 +730,311 @@ class lth_tests;
   endtask
 
   //--------------------------------------------------------------------------
+  // APB transfers while rst_n is held low in mid-traffic
+
+  // Cycles with psel set and rst_n low, sampled on the rising edge like the
+  // monitor and numbered by rising edges
+  typedef struct {
+    longint rise;
+    bit access;
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    logic [3:0] strb;
+    logic ready;
+    logic error;
+    logic [31:0] rdata;
+  } reset_phase_t;
+
+  reset_phase_t reset_phases[$];
+  longint rises;
+  longint fall_rise;
+  bit phases_watched;
+
+  task automatic watch_reset_phases();
+    reset_phase_t phase;
+    while (phases_watched) begin
+      @(posedge clk);
+      rises++;
+      if (!rst_n && psel) begin
+        phase.rise = rises;
+        phase.access = penable;
+        phase.write = pwrite;
+        phase.addr = paddr;
+        phase.wdata = pwdata;
+        phase.strb = pstrb;
+        phase.ready = pready;
+        phase.error = pslverr;
+        phase.rdata = prdata;
+        reset_phases.push_back(phase);
+      end
+    end
+  endtask
+
+  // rst_n falls some tenths of a nanosecond after a rising edge, before the
+  // falling edge at 1 ns, and stays low until the test releases it
+  task automatic fall_reset(int tenths);
+    repeat (tenths) #0.1;
+    reset_left = 1 << 20;
+    rst_n <= 1'b0;
+    fall_rise = rises;
+  endtask
+
+  task automatic apb_settle();
+    while (apb_done_id < apb_next_id) @(posedge clk);
+  endtask
+
+  // Values after reset of the registers that the test accesses in reset
+  function automatic logic [31:0] reset_word(logic [11:0] addr);
+    case (addr)
+      ADDR_ID: return 32'h4C544843;
+      ADDR_WINDOW:
+      return {10'd0, HAS_ML ? 6'(min_int(15, NMAX2)) : 6'd0, 8'd0, 8'(min_int(17, NMAX1))};
+      ADDR_VAR_CTRL: return 32'd10;
+      default: return 32'd0;
+    endcase
+  endfunction
+
+  // Legal full-word transfers, every write to a value other than the reset one
+  function automatic void reset_plan(ref apb_req_t plan[$]);
+    int weights[3];
+    apb_req_t r;
+    plan.delete();
+    r.strb = 4'hF;
+    r.data = '0;
+    weights[0] = apb_rng.range(0, 31);
+    weights[1] = (weights[0] + apb_rng.range(1, 15)) % 32;
+    weights[2] = (weights[1] + apb_rng.range(1, 15)) % 32;
+
+    r.write = 1;
+    r.addr = ADDR_MODE;
+    r.data = 32'd2;
+    plan.push_back(r);
+    r.write = 0;
+    plan.push_back(r);
+    r.addr = ADDR_ID;
+    plan.push_back(r);
+    r.write = 1;
+    r.addr = ADDR_WINDOW;
+    r.data = {10'd0, 6'd3, 8'd0, 8'd5};
+    plan.push_back(r);
+    r.write = 0;
+    plan.push_back(r);
+    r.write = 1;
+    for (int k = 0; k < 3; k++) begin
+      r.addr = ADDR_WEIGHT + 12'(4 * weights[k]);
+      r.data = 32'(apb_rng.range(1, 127) * (apb_rng.range(0, 1) ? 1 : -1)) & 32'hFF;
+      plan.push_back(r);
+    end
+    r.write = 0;
+    plan.push_back(r);
+    r.write = 1;
+    r.addr = ADDR_IRQ_MASK;
+    r.data = 32'h1F;
+    plan.push_back(r);
+    r.write = 0;
+    plan.push_back(r);
+    r.write = 1;
+    r.addr = ADDR_VAR_CTRL;
+    r.data = 32'd3;
+    plan.push_back(r);
+    r.write = 0;
+    plan.push_back(r);
+    r.write = 1;
+    r.addr = ADDR_CTRL;
+    r.data = 32'h3;
+    plan.push_back(r);
+    r.write = 0;
+    plan.push_back(r);
+    r.addr = ADDR_BUILD;
+    plan.push_back(r);
+    r.addr = ADDR_STATUS;
+    plan.push_back(r);
+  endfunction
+
+  task automatic test_reset_apb();
+    cfg_t c;
+    apb_req_t plan[$];
+    int posted;
+    int first;
+    int in_reset;
+    int write_id;
+    logic [31:0] slicer;
+    logic [31:0] value;
+    bit err;
+    reset_phase_t phase;
+    reset_phase_t accesses[$];
+
+    link_snr_db = 18.0;
+    gaps.probability = 0.3;
+    gaps.max_length = 3;
+    phases_watched = 1;
+    fork
+      watch_reset_phases();
+    join_none
+
+    for (int round = 0; round < 3; round++) begin
+      c = cfg_link(2, link_snr_db);
+      c.joint = round % 2;
+      programmed_valid = 0;
+      start_link(c);
+      send_beats(rng.range(3, 30));
+
+      // The beats around the fall come from the middle of a frame, so that no
+      // frame start right after release can take a COMMIT wrongly kept in
+      // reset before CTRL is read back.
+      finish_frame();
+      send_beats(2);
+      repeat (4) stim_q.push_back(make_beat());
+      reset_plan(plan);
+      apb_settle();
+      reset_phases.delete();
+      apb_in_reset = 1;
+      posted = 0;
+
+      // Round 0 falls with APB idle and starts the MODE write in the next
+      // cycle. Round 1 falls after the setup phase of that write, and round 2
+      // in a burst of transfers.
+      case (round)
+        0: begin
+          @(posedge clk);
+          fall_reset(3);
+          @(posedge clk);
+          plan[0].id = apb_post(1, plan[0].addr, plan[0].data, plan[0].strb);
+          posted = 1;
+        end
+        1: begin
+          @(posedge clk);
+          plan[0].id = apb_post(1, plan[0].addr, plan[0].data, plan[0].strb);
+          posted = 1;
+          @(posedge clk);
+          fall_reset(6);
+        end
+        default: begin
+          @(posedge clk);
+          first = apb_rng.range(2, 6);
+          for (; posted < first; posted++) begin
+            plan[posted].id = apb_post(plan[posted].write, plan[posted].addr, plan[posted].data,
+                                       plan[posted].strb);
+          end
+          wait_cycles(apb_rng.range(0, 5));
+          fall_reset(apb_rng.range(1, 9));
+        end
+      endcase
+      first = posted;
+
+      // the rest in reset, with idle cycles now and then
+      for (; posted < plan.size(); posted++) begin
+        plan[posted].id = apb_post(plan[posted].write, plan[posted].addr, plan[posted].data,
+                                   plan[posted].strb);
+        if (apb_rng.range(0, 2) == 0) begin
+          apb_settle();
+          wait_cycles(apb_rng.range(1, 3));
+        end
+      end
+      apb_settle();
+      if (rst_n !== 1'b0 || reset_left == 0) fail_text("reset ended early");
+
+      // every access phase in reset is refused
+      accesses.delete();
+      foreach (reset_phases[k]) begin
+        if (reset_phases[k].access) accesses.push_back(reset_phases[k]);
+      end
+      in_reset = accesses.size();
+      if (in_reset < plan.size() - first || in_reset > plan.size())
+        fail_text($sformatf("%0d access phases in reset, %0d to %0d posted", in_reset,
+                            plan.size() - first, plan.size()));
+      foreach (accesses[k]) begin
+        apb_req_t r;
+        r = plan[plan.size()-in_reset+k];
+        phase = accesses[k];
+        if (phase.write !== r.write || phase.addr !== r.addr)
+          fail_text($sformatf("access %0d in reset at 0x%03h, expected 0x%03h", k, phase.addr,
+                              r.addr));
+        if (phase.ready !== 1'b1)
+          register_fail($sformatf("pready in reset [0x%03h]%s", r.addr, r.write ? "w" : "r"), -1,
+                        1, phase.ready);
+        if (phase.error !== 1'b1)
+          register_fail($sformatf("pslverr in reset [0x%03h]%s", r.addr, r.write ? "w" : "r"),
+                        -1, 1, phase.error);
+        if (phase.rdata !== 32'd0)
+          register_fail($sformatf("prdata in reset [0x%03h]%s", r.addr, r.write ? "w" : "r"), -1,
+                        0, phase.rdata);
+      end
+
+      // Cycle 0 holds the fall, so the MODE write of round 0 has its setup
+      // phase in cycle 1 and its access phase in cycle 2, and that of round 1
+      // its access phase in cycle 0.
+      if (round == 0) begin
+        phase = reset_phases[0];
+        if (phase.access || phase.rise != fall_rise + 2 || !phase.write ||
+            phase.addr != ADDR_MODE || phase.wdata != 32'd2 || phase.strb != 4'hF)
+          fail_text($sformatf("MODE write setup phase in cycle %0d", phase.rise - fall_rise - 1));
+        if (accesses[0].rise != fall_rise + 3)
+          fail_text($sformatf("MODE write access phase in cycle %0d",
+                              accesses[0].rise - fall_rise - 1));
+      end
+      if (round == 1 && accesses[0].rise != fall_rise + 1)
+        fail_text($sformatf("MODE write access phase in cycle %0d",
+                            accesses[0].rise - fall_rise - 1));
+      foreach (plan[k]) apb_wait(plan[k].id, value, err);
+
+      // top up the beats for release, still inside the frame
+      while (stim_q.size() < 6 && tx.beat_in_frame != 0) stim_q.push_back(make_beat());
+      if (stim_q.size() == 0) fail_text("no beat ready for release");
+
+      // release, with a beat and a write in the first cycle after it
+      slicer = {13'd0, 3'd6, 2'd0, 14'd2000};
+      write_id = apb_post(1, ADDR_SLICER, slicer);
+      reset_left = 1;
+      apb_wait(write_id, value, err);
+      apb_in_reset = 0;
+      if (first_accept_cycle != release_cycle)
+        fail("beat in first cycle after release", 0, -1, -1, release_cycle, first_accept_cycle);
+      if (first_access_cycle != release_cycle)
+        fail("APB access in first cycle after release", 0, -1, -1, release_cycle,
+             first_access_cycle);
+      if (err) fail("write in first cycle after release", 0, -1, -1, 0, err);
+
+      // nothing written in reset was kept, CTRL first before a frame start
+      reg_read(ADDR_CTRL, value);
+      if (value !== reset_word(ADDR_CTRL)) register_fail("CTRL after reset", -1, 0, value);
+      foreach (plan[k]) begin
+        if (plan[k].write && plan[k].addr != ADDR_CTRL) begin
+          reg_read(plan[k].addr, value);
+          if (value !== reset_word(plan[k].addr))
+            register_fail($sformatf("0x%03h after reset", plan[k].addr), -1,
+                          reset_word(plan[k].addr), value);
+        end
+      end
+      reg_read(ADDR_ID, value);
+      if (value !== reset_word(ADDR_ID)) register_fail("ID after reset", -1, reset_word(ADDR_ID),
+                                                      value);
+      reg_read(ADDR_SLICER, value);
+      if (value !== slicer) register_fail("SLICER written after release", -1, slicer, value);
+      if (verbose) begin
+        $display("[%0d] round %0d: %0d access phases in reset, %0d before it", cycle, round,
+                 in_reset, plan.size() - in_reset);
+        foreach (reset_phases[k])
+          $display("  cycle %0d of reset: %0s %0s 0x%03h pready %b pslverr %b prdata %h",
+                   reset_phases[k].rise - fall_rise - 1,
+                   reset_phases[k].access ? "access" : "setup",
+                   reset_phases[k].write ? "write" : "read", reset_phases[k].addr,
+                   reset_phases[k].ready, reset_phases[k].error, reset_phases[k].rdata);
+      end
+
+      // the link again
+      send_beats(rng.range(2, 20));
+      programmed_valid = 0;
+      start_link(c);
+      send_beats(2 * tx.frame_beats);
+      check_stats();
+    end
+    phases_watched = 0;
+    gaps.probability = 0.0;
+  endtask
+
+  //--------------------------------------------------------------------------
   // Zero and saturated symbols
   task automatic test_extremes();
     cfg_t c;
@@ -1215,6 +1520,7 @@ class lth_tests;
       "commit": test_commit();
       "joint": test_joint();
       "reset": test_reset();
+      "reset_apb": test_reset_apb();
       "extremes": test_extremes();
       "corners": test_corners();
       "stats": test_stats();
