@@ -5,7 +5,8 @@ The first rows are faults found in the plan before design work, each shown by
 a concrete case worked through the plan against the requirements. A second
 reading of the plan added three more cases (S1 to S3), and a later change of the lock
 detector added S4. A reading of the RTL against the specification before
-release added D1 and D2. The table keeps each failing case,
+release added D1 and D2, and faults found after release added D3 and D4. The
+table keeps each failing case,
 its severity, the fix, and the test or run that covers it. A row whose check
 does not exist yet, or does not pass, says so and is in the known-issues list
 of the README.
@@ -235,3 +236,34 @@ formal document.
      - A top-level testbench build at ``LANES = 12`` stops with
        ``%Error-USERERROR`` on the D1 check and status 2 from make. The
        legal builds still build and pass in ``make test``.
+   * - D3
+     - ``rst_n`` falls in mid-traffic and stays low. In the next cycle a
+       write of ``MODE`` (``0x014``, ``pwdata = 2``, ``pstrb = 4'b1111``)
+       makes its setup phase, and its access phase follows in reset. The
+       block answered with ``pready = 1`` and ``pslverr = 0``, stored
+       nothing, and ``MODE`` read 0 after release. Reads in reset ended OKAY
+       as well. A driver that configures the block while a reset controller
+       still holds it got no error, and the block left reset in 16QAM with
+       an empty weight table.
+     - medium
+     - An access phase in reset ends with ``pslverr = 1``
+       (``pslverr = access & (~rst_n | error)``), as the interface
+       specification's section Reset now states. The register checker
+       asserts it in every reset cycle.
+     - ``top:reset_apb`` at ``LANES = 16`` and 4, and the ``regs`` unit
+       cases ``reset_access`` and ``reset_mid_traffic``. Both fail on the
+       RTL before the fix.
+   * - D4
+     - Every SDC gave inputs and outputs alike a minimum delay of +0.05 T
+       (104 ps). An output's hold requirement was then -104 ps, while the
+       unit on the other side of the boundary assumed that its inputs change
+       no earlier than +104 ps. A flop that drives an output port through an
+       inverter arrives 34 ps after the edge at BC, so about 70 ps of the
+       hold margin that the receiving unit was credited with was checked by
+       no layout.
+     - medium
+     - The minimum output delay is -0.05 T in ``syn/pnr/constraint.sdc``,
+       ``syn/constraint.sdc`` and ``syn/lane/constraint.sdc``, so every
+       output is held to change no earlier than its neighbour assumes.
+     - ``make pnr``: the layouts of the README's table, run with the changed
+       constraints.

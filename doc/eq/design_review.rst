@@ -5,7 +5,8 @@ Rows E1 to E5 are faults found in the equalizer's plan before design work,
 each shown by a concrete case worked through the plan against the
 requirements.
 Building the register file against the interface specification added E6 and
-E7, both about rules the specification left open. The table keeps each
+E7, both about rules the specification left open. A fault found in the RTL
+later added E8. The table keeps each
 failing case, its severity, the fix, and the test or run that covers it.
 
 Tests named ``top:<name>`` are top-level tests in ``dv/eq/tb`` and
@@ -134,3 +135,16 @@ exist yet.
      - ``regs`` unit test ``init_flow`` (``STATUS`` read in every cycle, an
        engine stand-in serving 0, 1, 3 and 20 cycles after the beat
        arrives), and ``top:init_status`` at ``LANES`` 8 and 16
+   * - E8
+     - ``rst_n`` falls in mid-traffic and stays low while software writes
+       ``ADAPT`` (``0x020``) or reads ``STATUS`` (``0x014``). The access
+       phase ended with ``pready = 1`` and ``pslverr = 0``, and the write
+       was dropped, so software learned nothing of it. The register checker
+       asserted ``pslverr = 0`` in reset.
+     - medium
+     - An access phase in reset ends with ``pslverr = 1``, as the interface
+       specification's section Reset now states, and the checker's
+       ``a_refused_in_reset`` asserts that rule.
+     - ``top:reset_apb`` at ``LANES`` 8 and 16, and the ``regs`` unit tests
+       ``access_in_reset`` and ``reset_mid_traffic``. Both fail on the RTL
+       before the fix.
