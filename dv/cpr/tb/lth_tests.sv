@@ -795,61 +795,57 @@ class lth_tests;
     endcase
   endfunction
 
+  // Full-word write and its read-back
+  function automatic void plan_write_read(ref apb_req_t plan[$], input logic [11:0] addr,
+                                          input logic [31:0] data);
+    apb_req_t r;
+    r.write = 1;
+    r.addr = addr;
+    r.data = data;
+    r.strb = 4'hF;
+    plan.push_back(r);
+    r.write = 0;
+    plan.push_back(r);
+  endfunction
+
+  // A plain read keeps pwdata and pstrb from the transfer before it, so that
+  // only paddr and pwrite change on the bus
+  function automatic void plan_read(ref apb_req_t plan[$], input logic [11:0] addr);
+    apb_req_t r;
+    r = plan[$];
+    r.write = 0;
+    r.addr = addr;
+    plan.push_back(r);
+  endfunction
+
   // Legal full-word transfers, every write to a value other than the reset one
   function automatic void reset_plan(ref apb_req_t plan[$]);
     int weights[3];
     apb_req_t r;
     plan.delete();
-    r.strb = 4'hF;
-    r.data = '0;
     weights[0] = apb_rng.range(0, 31);
     weights[1] = (weights[0] + apb_rng.range(1, 15)) % 32;
     weights[2] = (weights[1] + apb_rng.range(1, 15)) % 32;
 
+    plan_write_read(plan, ADDR_MODE, 32'd2);
+    plan_read(plan, ADDR_ID);
+    plan_write_read(plan, ADDR_WINDOW, {10'd0, 6'd3, 8'd0, 8'd5});
+
+    // three weights, the last one read back
     r.write = 1;
-    r.addr = ADDR_MODE;
-    r.data = 32'd2;
-    plan.push_back(r);
-    r.write = 0;
-    plan.push_back(r);
-    r.addr = ADDR_ID;
-    plan.push_back(r);
-    r.write = 1;
-    r.addr = ADDR_WINDOW;
-    r.data = {10'd0, 6'd3, 8'd0, 8'd5};
-    plan.push_back(r);
-    r.write = 0;
-    plan.push_back(r);
-    r.write = 1;
+    r.strb = 4'hF;
     for (int k = 0; k < 3; k++) begin
       r.addr = ADDR_WEIGHT + 12'(4 * weights[k]);
       r.data = 32'(apb_rng.range(1, 127) * (apb_rng.range(0, 1) ? 1 : -1)) & 32'hFF;
       plan.push_back(r);
     end
-    r.write = 0;
-    plan.push_back(r);
-    r.write = 1;
-    r.addr = ADDR_IRQ_MASK;
-    r.data = 32'h1F;
-    plan.push_back(r);
-    r.write = 0;
-    plan.push_back(r);
-    r.write = 1;
-    r.addr = ADDR_VAR_CTRL;
-    r.data = 32'd3;
-    plan.push_back(r);
-    r.write = 0;
-    plan.push_back(r);
-    r.write = 1;
-    r.addr = ADDR_CTRL;
-    r.data = 32'h3;
-    plan.push_back(r);
-    r.write = 0;
-    plan.push_back(r);
-    r.addr = ADDR_BUILD;
-    plan.push_back(r);
-    r.addr = ADDR_STATUS;
-    plan.push_back(r);
+    plan_read(plan, r.addr);
+
+    plan_write_read(plan, ADDR_IRQ_MASK, 32'h1F);
+    plan_write_read(plan, ADDR_VAR_CTRL, 32'd3);
+    plan_write_read(plan, ADDR_CTRL, 32'h3);
+    plan_read(plan, ADDR_BUILD);
+    plan_read(plan, ADDR_STATUS);
   endfunction
 
   task automatic test_reset_apb();

@@ -59,6 +59,20 @@ class lth_eq_tests;
     if (rdata !== value) report_register_fail($sformatf("read[0x%03h]", addr), value, rdata);
   endtask
 
+  // Reset values of the writable configuration, STATUS and TAP_SEL
+  task automatic expect_reset_words();
+    expect_read(ADDR_CTRL, 0);
+    expect_read(ADDR_STATUS, 0);
+    expect_read(ADDR_IRQ_MASK, 0);
+    expect_read(ADDR_ADAPT, 0);
+    expect_read(ADDR_STEP, {4'd0, 4'd0, 3'd0, 5'd14, 2'd0, 6'd32, 2'd0, 6'd24});
+    expect_read(ADDR_NTAPS, 32'(TAPS_MAX));
+    expect_read(ADDR_PERIOD, 1024);
+    expect_read(ADDR_MONITOR, 8);
+    expect_read(ADDR_XCORR_THR, 32'hFFFF_FFFF);
+    expect_read(ADDR_TAP_SEL, 0);
+  endtask
+
   // Stimulus helpers
   task automatic reset_dut(int cycles);
     reset_left = cycles;
@@ -227,17 +241,8 @@ class lth_eq_tests;
     expect_read(ADDR_ID, 32'h4C544845);
     expect_read(ADDR_BUILD, {8'd0, 8'(TAPS_MAX), 16'(LANES)});
     expect_read(ADDR_TIMING, {16'(U), 8'(D_J), 8'(LATENCY)});
-    expect_read(ADDR_CTRL, 0);
-    expect_read(ADDR_STATUS, 0);
     expect_read(ADDR_STICKY, 0);
-    expect_read(ADDR_IRQ_MASK, 0);
-    expect_read(ADDR_ADAPT, 0);
-    expect_read(ADDR_STEP, {4'd0, 4'd0, 3'd0, 5'd14, 2'd0, 6'd32, 2'd0, 6'd24});
-    expect_read(ADDR_NTAPS, 32'(TAPS_MAX));
-    expect_read(ADDR_PERIOD, 1024);
-    expect_read(ADDR_MONITOR, 8);
-    expect_read(ADDR_XCORR_THR, 32'hFFFF_FFFF);
-    expect_read(ADDR_TAP_SEL, 0);
+    expect_reset_words();
     expect_read(ADDR_J_A_RE, 65536);
     for (logic [11:0] a = ADDR_J_A_RE + 4; a <= ADDR_J_B_IM; a += 4) expect_read(a, 0);
     for (logic [11:0] a = ADDR_MON_POW_X; a <= ADDR_MON_XCORR; a += 4) expect_read(a, 0);
@@ -613,18 +618,9 @@ class lth_eq_tests;
     if (accepted < 1) fail_text("no beat accepted after reset");
 
     // Reset values of every register written in reset
-    expect_read(ADDR_ADAPT, 0);
-    expect_read(ADDR_CTRL, 0);
-    expect_read(ADDR_STATUS, 0);
-    expect_read(ADDR_IRQ_MASK, 0);
-    expect_read(ADDR_STEP, {4'd0, 4'd0, 3'd0, 5'd14, 2'd0, 6'd32, 2'd0, 6'd24});
-    expect_read(ADDR_NTAPS, 32'(TAPS_MAX));
-    expect_read(ADDR_PERIOD, 1024);
-    expect_read(ADDR_MONITOR, 8);
-    expect_read(ADDR_XCORR_THR, 32'hFFFF_FFFF);
     expect_read(ADDR_RING + 12'(4 * 5), 0);
     expect_read(ADDR_RING + 12'(4 * 63), 0);
-    expect_read(ADDR_TAP_SEL, 0);
+    expect_reset_words();
     reg_write(ADDR_TAP_SEL, {19'd0, 1'b1, 2'd0, 2'd0, 2'd0, 6'(C)});
     expect_read(ADDR_TAP_RE, 32'h0010_0000);
     expect_read(ADDR_TAP_IM, 0);
