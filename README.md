@@ -118,9 +118,9 @@ The phase recovery is release 1.0 with every feature of the requirements in
 its four shipped builds. This revision changes its stage-1 term (a finer
 polar CORDIC and a first-order corrected table) and the 16QAM weight table of
 the build without the ML stage on links without phase noise, which together
-removed the 538-LSB bias of 16QAM in that build. The `polar` layout, the
-gate-level netlist and the flat `LANES = 4` synthesis figures below are of the
-RTL before that change. Its main misses are the 1-LSB constant-phase invariant
+removed the 538-LSB bias of 16QAM in that build. The flat `LANES = 4`
+synthesis figures below are of the RTL before that change. APB accesses made
+while reset is held now end with an error in both blocks. Its main misses are the 1-LSB constant-phase invariant
 and the zero-linewidth EVM target for 32 and 128QAM in the build without the
 ML stage, and timing of the whole block at full size, which `make synth` now
 maps module by module but cannot close because module netlists are not
@@ -176,19 +176,19 @@ later run or from the runs its rows name.
 
 | Check | Result |
 | --- | --- |
-| Top-level tests, default build at `LANES = 16` (`make test`) | 25 of 25 pass, among them two seeds of the random `soak` test |
-| Top-level tests of the three reduced builds at `LANES = 4` (`make test`) | 39 of 39 pass (`regs`, `mods`, `commit`, `reset`, `gaps`, `windows`, `extremes`, `wrap`, `stats` and two `soak` seeds in each, and `trk_scaled_pos`, `trk_scaled_neg` and `trk_lock_thr` in the two builds with the tracker) |
+| Top-level tests, default build at `LANES = 16` (`make test`) | 26 of 26 pass, among them two seeds of the random `soak` test and `reset_apb`, which makes APB transfers while reset is held in mid-traffic |
+| Top-level tests of the three reduced builds at `LANES = 4` (`make test`) | 40 of 40 pass (`regs`, `mods`, `commit`, `reset`, `gaps`, `windows`, `extremes`, `wrap`, `stats` and two `soak` seeds in each, `trk_scaled_pos`, `trk_scaled_neg` and `trk_lock_thr` in the two builds with the tracker, and `reset_apb` in the build without the ML stage) |
 | Top-level tests at `LANES = 128`, default build (`regs`, `windows`, `trk_lock50`, `commit`, `wrap`) and `regs`, `mods` on each reduced build (`make test`) | 11 of 11 pass |
-| Unit testbenches and model self-test (`make test`) | 154 of 154 pass (model 23, registers 70, tracker 30, unwrapper 9, slip 8, stage 2 6, window sum 6, stage 1 2) |
+| Unit testbenches and model self-test (`make test`) | 159 of 159 pass (model 23, registers 75, tracker 30, unwrapper 9, slip 8, stage 2 6, window sum 6, stage 1 2) |
 | Performance tests (`make test`, tables below) | 17 of 17 pass in the default build, 11 of 11 in the build without cross slicing and 17 of 17 in the build without the tracker; the build without the ML stage passes 11 of 17, and its 6 misses are known failures |
 | Latency, checked on every beat of every top-level test (`make test`) | 54 cycles (`LATENCY`) with continuous input |
 | Proofs (`make formal`) | 14 of 14 tasks pass, all unbounded; methods in `doc/cpr/formal.rst`. The longest, `copies_stage1`, took 157 s |
 | Line coverage of `rtl/cpr` and `rtl/common` (`make coverage`) | 554 of 554 (100%) |
 | Branch coverage of `rtl/cpr` and `rtl/common` (`make coverage`) | 424 of 428 (99.1%) |
 | Test plan cover bins (`make coverage`) | 61 of 62; `CNT_SAT` is a known miss |
-| Mutants (`make mutants`) | 29 of 30 killed; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/cpr/mutants.rst`). On the final revision the phase recovery's share took 385 s on 2 jobs |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | this revision's pre-check passed in 75 minutes (about 4,490 s) with equalizer synthesis jobs running beside it at low priority: the test pool, with lint and elaboration inside it and `make mutants` beside it, took 60 minutes, and coverage beside the proofs 14 minutes. The pool is paced by the five `LANES = 128` builds (20 to 52 minutes each on that machine), which run four at a time, and the three equalizer tracking rows (8 minutes each) that wait for the equalizer's. The landing before measured 95 minutes (5,712 s) without lint and elaboration in the pool |
-| Gate-level checks (`make gate`) on the 439,356-cell netlist of the default build at `LANES = 4` | both flop types used match the platform's models, `mods` seed 2 passes with 382 beats compared against the model, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X. The netlist was synthesized from this revision's RTL without the elaboration check of `LANES`, which adds no logic (27 minutes, the whole run 50 minutes and 4.7 GB), and the checks were run again on it with this revision's scripts (`GATE_PREBUILT`, 20 minutes). The gate flow maps each module on its own without the flow's adder map and flattens the result, so it has fewer cells than job `cpr_default_4` |
+| Mutants (`make mutants`) | 29 of 30 killed in the last landing's CI; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/cpr/mutants.rst`). On the final revision the phase recovery's share took 385 s on 2 jobs. In this revision's pre-check m01 and m02 (top-level tests at `LANES = 4`) ran into the 600 s time-out while the machine was also running three layouts and had just killed one for memory, so the pre-check failed. Run again alone (`MUTANTS_ONLY="m01 m02" scripts/mutants.sh`), both were killed in 53 s. The pre-check was not run again |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | this revision's pre-check took 59 minutes (3,552 s) beside layouts and a gate-level run, and failed only on the two mutant time-outs of the row above: the test pool passed 471 tests with the 8 listed failures, every lint and elaboration run was clean, both blocks' coverage and every proof passed. The last landing's CI took 73 minutes |
+| Gate-level checks (`make gate`) on the 464,247-cell netlist of the default build at `LANES = 4` | both flop types used match the platform's models, `mods` seed 2 passes with 382 beats compared against the model, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X. The netlist was synthesized from this revision's RTL (23 minutes), and the checks were run again on it with this revision's testbench (`GATE_PREBUILT`), whose reset monitor expects the new `pslverr`. The gate flow maps each module on its own without the flow's adder map and flattens the result, so it has fewer cells than job `cpr_default_4` |
 
 Verilator instruments blocks of statements and the arms of `if` and `?:`, but
 not continuous assignments, so the coverage counts only the lines inside
@@ -299,17 +299,27 @@ into `in_valid` of the 256 paired-CORDIC models (-3,281.5 ps) and through
 in the stage-1 model's arc to `stage1_unwrap_valid_s23`, and its worst slack is
 -2,604.6 ps (`u_stage1` to `u_unwrap`). The slip scan missed by 52.5 ps with
 the default script and meets timing with the speed script. The whole design
-comes to 15,846,467 cells, the sum over the modules below of their own cells
+comes to 15,846,447 cells, the sum over the modules below of their own cells
 times their instance count. The make target ran the elaboration, all 40
 mappings and the timing up to the paired CORDIC. Stage 2, the slip scan's
 second mapping, the slip corrector and the top were timed with the same
 scripts by hand, because stage 2's second mapping would not have finished in
 time, so stage 2 is shown with the default script.
 
+The table was made with the mapping script of its revision, which left carry
+chains to the default map. The script now maps them with the flow's
+Kogge-Stone adders, so a new `make synth` gives other figures for modules with
+adders. The `lth_regs` row is of this revision's RTL (`pslverr` refuses
+accesses in reset), mapped and timed by hand with the scripts of commit
+fc05855, which made the table, as `lth_regs` alone at `LANES = 128`. That run
+repeats the table's figures on the previous RTL. The same run with the current
+script (`SYNTH_TOP=lth_regs scripts/synth.sh`) gave 4,729 cells and
+630.1 ps for `lth_regs` and 1,102 cells and 282.8 ps for `lth_regs_stats`.
+
 | Module | Instances | Cells each | Cells in all | Worst slack (ps) | First instance |
 | --- | --- | --- | --- | --- | --- |
 | `lth_regs_stats` | 2 | 1,020 | 2,040 | 290.4 | `lth_cpr.u_regs.g_pol[0].u_stats` |
-| `lth_regs` | 1 | 4,749 | 4,749 | 549.1 | `lth_cpr.u_regs` |
+| `lth_regs` | 1 | 4,729 | 4,729 | 549.1 | `lth_cpr.u_regs` |
 | `lth_beat_hold_1` | 1 | 17,463 | 17,463 | 1,029.0 | `lth_cpr.u_ingress.u_stage2_hold` |
 | `lth_beat_hold_2` | 1 | 965 | 965 | 1,072.7 | `lth_cpr.u_ingress.u_slip_hold` |
 | `lth_delay_mem_1` | 1 | 50,972 | 50,972 | 1,498.7 | `lth_cpr.u_ingress.u_slip_line` |
@@ -383,6 +393,16 @@ window sums keep their widths. The polar CORDIC row of the one-lane table,
 the `lth_stage1_term` row above, the `u_stage1` figures of the top and the
 `polar` layout below are of the old RTL.
 
+Every unit is laid out alone, so its ports carry the budget that its
+neighbours are laid out against (`syn/pnr/constraint.sdc`, the same in both
+blocks). An input may change from 0.05 T (104 ps) after the clock edge and is
+valid from 0.2 T (417 ps) after it. An output is held to change no earlier
+than 0.05 T after the edge and to be valid 0.2 T before the next one, at both
+corners. So the hold checks of two neighbouring layouts meet at their
+boundary, and an integrator can count on every output of a laid-out unit
+keeping its old value for 104 ps after the edge at the clock port. The maximum
+delays do not meet in the same way (see the known issues).
+
 Layouts on ASAP7 at 480 MHz (2,083 ps), corners WC and BC, every net routed
 and no router DRC violation, as read by `scripts/pnr_check.py` from the flow's
 reports (`make pnr`). A per-lane chain is laid out as one lane between
@@ -391,22 +411,25 @@ the shared units at `LANES = 4`, to keep each layout within the machine. The
 minutes are wall times of the whole flow on a machine shared with CI and other
 runs. The units laid out are unchanged since the revision each layout started
 from, apart from `lth_regs`, whose window limits now come from a package
-function that gives the same constants. All 13 layouts pass:
+function that gives the same constants. Twelve layouts were run again in this
+revision with the constraints above, and all pass. The `slip` row is of the
+earlier constraints, whose minimum output delay of +0.05 T left hold at the
+unit's outputs unchecked, and was not run again:
 
 | Layout | Top and configuration | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `paired` | `lth_lane_paired`, one lane, paired CORDIC of stage 2 | 17,984 | 2,127.8 | 265.1 | 51.6 | 1239.0 | 50.8 | 147 |
-| `window_sum` | `lth_lane_window_sum`, window sum, 8 lanes | 16,828 | 2,143.9 | 682.9 | 51.1 | 1409.0 | 36.3 | 145 |
-| `nco_rotate` | `lth_lane_nco_rotate`, one lane, NCO rotation of both polarizations | 21,115 | 2,696.3 | 990.3 | 51.0 | 1497.8 | 42.6 | 81 |
-| `x1_rotate` | `lth_lane_x1_rotate`, one lane, rotation by theta1 | 10,560 | 1,204.5 | 295.7 | 46.8 | 1256.6 | 38.3 | 58 |
-| `arg` | `lth_lane_arg`, one lane, stage-1 arg CORDIC | 6,892 | 806.4 | 340.4 | 44.2 | 1276.6 | 44.9 | 49 |
-| `polar` | `lth_lane_polar`, one lane, stage-1 polar CORDIC | 6,073 | 721.8 | 606.4 | 34.9 | 1412.2 | 46.3 | 32 |
-| `norm` | `lth_lane_norm`, one lane, normalization | 1,224 | 142.0 | 918.4 | 29.9 | 1553.6 | 58.4 | 30 |
-| `slicer` | `lth_lane_slicer`, one lane, slicer with cross corners | 2,133 | 250.9 | 1041.0 | 33.7 | 1547.5 | 52.9 | 17 |
-| `unwrap` | `lth_unwrap`, `LANES = 4` | 2,034 | 272.1 | 1216.7 | 30.8 | 1449.4 | 44.4 | 20 |
-| `freq_tracker` | `lth_freq_tracker`, `LANES = 4` | 8,455 | 1,106.3 | 376.3 | 39.8 | 1074.9 | 33.9 | 59 |
-| `regs` | `lth_regs`, `LANES = 4` | 9,788 | 1,188.0 | 462.2 | 46.0 | 849.0 | 36.8 | 56 |
-| `ingress` | `lth_ingress`, `LANES = 4` | 14,961 | 2,190.9 | 1035.1 | 53.9 | 1365.2 | 23.3 | 109 |
+| `paired` | `lth_lane_paired`, one lane, paired CORDIC of stage 2 | 17,984 | 2,127.8 | 265.1 | 51.6 | 1,239.0 | 36.4 | 24.9 |
+| `window_sum` | `lth_lane_window_sum`, window sum, 8 lanes | 16,828 | 2,143.9 | 682.9 | 51.1 | 1,409.0 | 36.3 | 23.5 |
+| `nco_rotate` | `lth_lane_nco_rotate`, one lane, NCO rotation of both polarizations | 21,115 | 2,696.3 | 990.3 | 51.0 | 1,497.8 | 42.6 | 50.0 |
+| `x1_rotate` | `lth_lane_x1_rotate`, one lane, rotation by theta1 | 10,560 | 1,204.5 | 295.7 | 46.8 | 1,256.6 | 16.8 | 20.1 |
+| `arg` | `lth_lane_arg`, one lane, stage-1 arg CORDIC | 6,892 | 806.4 | 340.4 | 44.2 | 1,276.6 | 25.5 | 16.3 |
+| `polar` | `lth_lane_polar`, one lane, stage-1 polar CORDIC | 8,203 | 976.6 | 514.2 | 52.1 | 1,382.9 | 15.5 | 16.7 |
+| `norm` | `lth_lane_norm`, one lane, normalization | 1,289 | 146.8 | 916.0 | 29.6 | 1,531.4 | 14.4 | 7.5 |
+| `slicer` | `lth_lane_slicer`, one lane, slicer with cross corners | 2,141 | 251.4 | 1,037.4 | 33.8 | 1,536.5 | 16.3 | 14.1 |
+| `unwrap` | `lth_unwrap`, `LANES = 4` | 2,035 | 272.2 | 1,216.4 | 30.7 | 1,449.0 | 13.8 | 10.4 |
+| `freq_tracker` | `lth_freq_tracker`, `LANES = 4` | 8,455 | 1,106.3 | 376.3 | 39.8 | 1,074.9 | 18.7 | 36.9 |
+| `regs` | `lth_regs`, `LANES = 4` | 9,755 | 1,193.2 | 364.0 | 39.8 | 833.6 | 18.9 | 26.5 |
+| `ingress` | `lth_ingress`, `LANES = 4` | 14,961 | 2,190.9 | 1,035.1 | 53.9 | 1,365.2 | 23.3 | 59.3 |
 | `slip` | `lth_slip`, `LANES = 4` | 53,076 | 6,224.2 | 37.9 | 61.8 | 999.9 | 24.8 | 197 |
 
 The slip corrector is the one shared unit above 40,000 cells at `LANES = 4`,
@@ -424,11 +447,11 @@ an earlier run. The target measurements are the `eq_perf` suites of
 
 | Check | Result |
 | --- | --- |
-| Top-level tests at `LANES = 8` and 16 (`make test`) | 32 of 32 pass bit-true with random gaps, 66,225 output beats compared: `regs`, `identity`, `static_cma`, `static_rd`, `sw_taps`, `sop_fast`, `gaps`, `reset`, `ntaps_narrow`, `commits`, `ring_ntaps`, `extremes`, `init_status` and the coverage closure tests `cover_saturation`, `cover_tap_change` and `cover_reset_pending` at each size |
+| Top-level tests at `LANES = 8` and 16 (`make test`) | 34 of 34 pass bit-true with random gaps: `regs`, `identity`, `static_cma`, `static_rd`, `sw_taps`, `sop_fast`, `gaps`, `reset`, `reset_apb`, `ntaps_narrow`, `commits`, `ring_ntaps`, `extremes`, `init_status` and the coverage closure tests `cover_saturation`, `cover_tap_change` and `cover_reset_pending` at each size |
 | Top-level test at `LANES = 128` (`make test`) | `short` passes bit-true, 628 output beats compared |
 | Latency, checked on every beat of every top-level and target test (`make test`) | 21 cycles at `LANES = 8`, 25 at 16 and 37 at 128, as the latency table of the equalizer architecture document gives them |
 | Identity filter (`make test`) | every output symbol of `identity` equals the even input sample it passes, checked against the driven input beside the model; the model self-test checks the same at every `LANES` from 4 to 128 |
-| Unit testbenches and model self-test (`make test`) | 112 of 112 pass (transforms 12, filter and fold 2, tracker 27 with `norm_long_run` and `monitor_saturation` at three sizes, tap engine 10, ingress 9, registers 42, model 10), each against its own reference of the specification |
+| Unit testbenches and model self-test (`make test`) | 115 of 115 pass (transforms 12, filter and fold 2, tracker 27 with `norm_long_run` and `monitor_saturation` at three sizes, tap engine 10, ingress 9, registers 45, model 10), each against its own reference of the specification |
 | Lint (`make lint`) | clean at `LANES = 8`, 16 and 128 in Verilator and slang |
 | Elaboration (`make elab`) | clean at `LANES = 8`, 16 and 128 |
 | Proofs (`make formal`) | 8 of 8 tasks pass: `loop_queue`, `commit` and `bank_swap` unbounded by k-induction at `LANES = 4`, and the 8-point inverse transform in five tasks, its last column split at its twiddle products (`doc/eq/formal.rst`); the longest, `bank_swap`, took 92 s |
@@ -488,10 +511,11 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | Full-size timing is spoiled by unbuffered fan-out (`make synth`) | no tool run holds the block at 128 lanes flat. Each distinct module is mapped with its children as black boxes and timed with their extracted models, so a register that feeds the same input of 256 child models is driven by one small cell. Stage 1, stage 2, the slip corrector and the top miss timing this way (-4,939.9, -3,281.5, -6,215.8 and -2,604.6 ps), for example `weight_cfg_q[4143]` of stage 1 into `in_rshift[2]` of every lane term through one INVx1. A buffering step on each module netlist before timing, such as the flow's `repair_design`, is still missing, so the full-size slack of the units above the leaves is not a timing result yet. Constants and unused outputs are also not optimized across module boundaries, and a model keeps the slews and loads of its own run. The four flat runs at `LANES = 4` (`make synth-flat`) have finished and meet timing |
 | Synthesis slack varies between runs of the same RTL (`make synth-flat`) | the slip corrector's stage-46 phase sum measured -209.1 ps and +186.3 ps in two runs of the old RTL. With `base + lane * W` registered from the cycle-44 NCO words it measured +390.1 ps in one run of `slip_4`, and +448.7 ps inside `cpr_default_4` on the old RTL, so one run per change is thin evidence |
 | Layouts need the machine nearly to themselves (`make pnr`) | every unit is laid out at reduced size or as one lane, not whole at `LANES = 128`. The slip corrector's detailed route peaked at 13.9 GB and its whole flow took 197 minutes, after a first attempt was stopped during placement to free memory for CI. An earlier detailed route of `nco_rotate` was killed by the kernel for memory (5.4 GB) while CI, the gate run and two other routes were running, and passed when run again. The slip corrector's WC setup margin is 37.9 ps, the smallest of the 13 |
+| Unit boundaries are not closed for setup (`make pnr`) | a unit's inputs are assumed valid 0.2 T after the edge, but a neighbour's outputs are held only to be valid 0.2 T before the next edge, that is 0.8 T after it. The two maximum delays add up to 0.4 T rather than T, so the layouts show setup across a boundary only where one side's path is short, as at an output taken straight from a flop. The flat synthesis runs at `LANES = 4` (`make synth-flat`) time the boundary paths of the phase recovery before placement and meet timing, but no layout does |
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
 | Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`). Yosys proves each of the 40 gate functions used equal to the platform's Verilog model first. Each flop type used is simulated beside the platform's model in Icarus through every change of one input from every state the model reaches, and then replayed in Verilator against the model's trace (`scripts/gate_flop_check.sh`). That check uses 0 and 1 only, with no X or Z input, no simultaneous input changes, no timing checks and no start from X. The reset check in Icarus uses the unmodified models |
 | Lock indication at narrow `LANES` | the reset `LOCK_THR` fits `LANES = 128` only. The specification's section Link settings has software set `1875 * LANES / 8` (937 at 4 lanes, 3,750 at 16), which `trk_lock_thr` checks at 16 and 4 lanes against held offsets. Lock under phase noise at narrow `LANES` is not tested; scaled from the 128-lane figures (not measured), the 16QAM block average at `LANES = 4` has a standard deviation about as large as the scaled threshold, so `LOCK` will drop in many blocks there. `trk_lock80` still uses the reset value at `LANES = 16` |
-| CI takes longer than its half-hour aim | this revision's `.ci/run` pre-check on 8 cores took 75 minutes, with synthesis running beside it at low priority, against 95 minutes for the landing before. Lint and elaboration now run inside the test pool, the transform unit test builds its twelve sets two at a time at `-O0`, and the pool keeps other lint and elaboration runs off the equalizer's 14 GB elaboration. The old run used about 32,800 CPU seconds, so 8 cores cannot bring it under 65 minutes by ordering alone; the five `LANES = 128` Verilator builds and the equalizer's target runs are most of that. The pool runs four full-width builds at a time, not five, because the memory of five compiling at once was not measured |
+| CI takes longer than its half-hour aim | the last landing's CI took 73 minutes and this revision's pre-check 59 minutes beside layouts (see the results). Lint and elaboration now run inside the test pool, the transform unit test builds its twelve sets two at a time at `-O0`, and the pool keeps other lint and elaboration runs off the equalizer's 14 GB elaboration. The old run used about 32,800 CPU seconds, so 8 cores cannot bring it under 65 minutes by ordering alone; the five `LANES = 128` Verilator builds and the equalizer's target runs are most of that. The pool runs four full-width builds at a time, not five, because the memory of five compiling at once was not measured |
 | Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the `LANES = 16` tests start 0.1% beyond the specified range, and the `LANES = 4` tests at 27,307 |
 | Windows one symbol longer than the operating points | the reference documents give N1 = 16, 60, 50 and 220, and a centered window must be odd, so the specification's Link settings and the tests use 17, 61, 51 and 221 |
 | Latency across gaps | with continuous input every beat leaves 54 cycles after it entered, but the last two beats before a gap in `in_valid` wait for the gap to end, because both windows are centered and need the symbols after them |
