@@ -119,9 +119,9 @@ its four shipped builds. This revision changes its stage-1 term (a finer
 polar CORDIC and a first-order corrected table) and the 16QAM weight table of
 the build without the ML stage on links without phase noise, which together
 removed the 538-LSB bias of 16QAM in that build. The flat `LANES = 4`
-synthesis figures below are of the RTL before that change. APB accesses made
-while reset is held now end with an error in both blocks. Its main misses are the 1-LSB constant-phase invariant
-and the zero-linewidth EVM target for 32 and 128QAM in the build without the
+synthesis figures below are of the RTL before that change. The phase
+recovery's main misses are the 1-LSB constant-phase invariant and the
+zero-linewidth EVM target for 32 and 128QAM in the build without the
 ML stage, and timing of the whole block at full size, which `make synth` now
 maps module by module but cannot close because module netlists are not
 buffered across module boundaries.
@@ -390,8 +390,8 @@ then on the new RTL on the same loaded machine, gave 8,158 and 12,722 cells
 path runs from the input into the first CORDIC stage. With two
 polarizations of 128 lanes this adds about 1.2 million cells, while the
 window sums keep their widths. The polar CORDIC row of the one-lane table,
-the `lth_stage1_term` row above, the `u_stage1` figures of the top and the
-`polar` layout below are of the old RTL.
+the `lth_stage1_term` row above and the `u_stage1` figures of the top are of
+the old RTL.
 
 Every unit is laid out alone, so its ports carry the budget that its
 neighbours are laid out against (`syn/pnr/constraint.sdc`, the same in both
@@ -409,12 +409,10 @@ reports (`make pnr`). A per-lane chain is laid out as one lane between
 registers, the window sum at 8 lanes (at 16 it already takes 35,000 cells) and
 the shared units at `LANES = 4`, to keep each layout within the machine. The
 minutes are wall times of the whole flow on a machine shared with CI and other
-runs. The units laid out are unchanged since the revision each layout started
-from, apart from `lth_regs`, whose window limits now come from a package
-function that gives the same constants. Twelve layouts were run again in this
-revision with the constraints above, and all pass. The `slip` row is of the
-earlier constraints, whose minimum output delay of +0.05 T left hold at the
-unit's outputs unchecked, and was not run again:
+runs. Twelve layouts were run again on this revision's RTL with the
+constraints above, and all pass. The `slip` row is of the earlier
+constraints, whose minimum output delay of +0.05 T left hold at the unit's
+outputs unchecked, and was not run again:
 
 | Layout | Top and configuration | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
