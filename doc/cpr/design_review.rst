@@ -248,11 +248,11 @@ formal document.
      - medium
      - An access phase in reset ends with ``pslverr = 1``
        (``pslverr = access & (~rst_n | error)``), as the interface
-       specification's section Reset now states. The register checker
-       asserts it in every reset cycle.
+       specification's section Reset states. The register checker's
+       ``a_refused_in_reset`` asserts it in every reset cycle.
      - ``top:reset_apb`` at ``LANES = 16`` and 4, and the ``regs`` unit
-       cases ``reset_access`` and ``reset_mid_traffic``. Both fail on the
-       RTL before the fix.
+       cases ``reset_access`` and ``reset_mid_traffic``. All three fail on
+       the RTL before the fix.
    * - D4
      - Every SDC gave inputs and outputs alike a minimum delay of +0.05 T
        (104 ps). An output's hold requirement was then -104 ps, while the

@@ -143,8 +143,8 @@ exist yet.
        asserted ``pslverr = 0`` in reset.
      - medium
      - An access phase in reset ends with ``pslverr = 1``, as the interface
-       specification's section Reset now states, and the checker's
+       specification's section Reset states, and the checker's
        ``a_refused_in_reset`` asserts that rule.
      - ``top:reset_apb`` at ``LANES`` 8 and 16, and the ``regs`` unit tests
-       ``access_in_reset`` and ``reset_mid_traffic``. Both fail on the RTL
-       before the fix.
+       ``access_in_reset`` and ``reset_mid_traffic``. All three fail on the
+       RTL before the fix.

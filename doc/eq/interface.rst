@@ -64,7 +64,7 @@ Port                Dir   Width                        Meaning
 ``pprot``           in    3                            APB4 protection, ignored
 ``prdata``          out   32                           APB4 read data
 ``pready``          out   1                            Always 1
-``pslverr``         out   1                            APB4 error, see `Registers`_
+``pslverr``         out   1                            Error response
 ``irq``             out   1                            Level interrupt, ``|(STICKY & IRQ_MASK)``
 =================== ===== ============================ ===========================================
 
