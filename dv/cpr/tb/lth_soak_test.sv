@@ -274,8 +274,8 @@
   endtask
 
   // Reset in mid-traffic
-  // We wait for the APB queue to empty first, because a transfer cut by the
-  // reset never completes and its caller would wait forever.
+  // We wait for the APB queue to empty first, so that no transfer of the
+  // traffic before the reset is refused in it or runs after it.
   task automatic soak_reset();
     while (apb_q.size() > 0 || apb_done_id != apb_next_id) @(posedge clk);
     @(posedge clk);
