@@ -188,7 +188,7 @@ later run or from the runs its rows name.
 | Test plan cover bins (`make coverage`) | 61 of 62; `CNT_SAT` is a known miss |
 | Mutants (`make mutants`) | 29 of 30 killed in the last landing's CI; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/cpr/mutants.rst`). On the final revision the phase recovery's share took 385 s on 2 jobs. In this revision's pre-check m01 and m02 (top-level tests at `LANES = 4`) ran into the 600 s time-out while the machine was also running three layouts and had just killed one for memory, so the pre-check failed. Run again alone (`MUTANTS_ONLY="m01 m02" scripts/mutants.sh`), both were killed in 53 s. The pre-check was not run again |
 | `.ci/run` on a clean clone with an empty HOME, 8 cores | this revision's pre-check took 59 minutes (3,552 s) beside layouts and a gate-level run, and failed only on the two mutant time-outs of the row above: the test pool passed 471 tests with the 8 listed failures, every lint and elaboration run was clean, both blocks' coverage and every proof passed. The last landing's CI took 73 minutes |
-| Gate-level checks (`make gate`) on the 464,247-cell netlist of the default build at `LANES = 4` | both flop types used match the platform's models, `mods` seed 2 passes with 382 beats compared against the model, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X. The netlist was synthesized from this revision's RTL (23 minutes), and the checks were run again on it with this revision's testbench (`GATE_PREBUILT`), whose reset monitor expects the new `pslverr`. The gate flow maps each module on its own without the flow's adder map and flattens the result, so it has fewer cells than job `cpr_default_4` |
+| Gate-level checks (`make gate`) on the 464,247-cell netlist of the default build at `LANES = 4` | both flop types used match the platform's models, `mods` seed 2 passes with 382 beats compared against the model, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X. The netlist was synthesized from this revision's RTL (23 minutes), and the checks were run on it with this revision's testbench (`GATE_PREBUILT`). The gate flow maps each module on its own without the flow's adder map and flattens the result, so it has fewer cells than job `cpr_default_4` |
 
 Verilator instruments blocks of statements and the arms of `if` and `?:`, but
 not continuous assignments, so the coverage counts only the lines inside
@@ -246,8 +246,9 @@ square formats are measured:
 A campaign of the `soak` test outside CI ran seeds 1 to 150 on each of the
 four `l16` and `l4` builds (600 runs, 6.36 million beats, 33,493 commits, 632
 resets in mid-traffic, 21,163 slips and 98,622 counter reads,
-`scripts/soak_campaign.sh`) on this revision's RTL apart from the elaboration
-check of `LANES`. Every run passed with no assertion failure, and every beat
+`scripts/soak_campaign.sh`) on this revision's RTL apart from two later
+changes, the elaboration check of `LANES` and the error response of the
+register unit to accesses in reset. Every run passed with no assertion failure, and every beat
 and register read matched the model. An earlier campaign on seeds 1 to 75
 failed every run of the two `LANES = 4` builds with the ML stage on the window
 sum's range assertion, because the stage-2 banks reset to an N2 above the
@@ -309,12 +310,12 @@ time, so stage 2 is shown with the default script.
 The table was made with the mapping script of its revision, which left carry
 chains to the default map. The script now maps them with the flow's
 Kogge-Stone adders, so a new `make synth` gives other figures for modules with
-adders. The `lth_regs` row is of this revision's RTL (`pslverr` refuses
-accesses in reset), mapped and timed by hand with the scripts of commit
-fc05855, which made the table, as `lth_regs` alone at `LANES = 128`. That run
-repeats the table's figures on the previous RTL. The same run with the current
-script (`SYNTH_TOP=lth_regs scripts/synth.sh`) gave 4,729 cells and
-630.1 ps for `lth_regs` and 1,102 cells and 282.8 ps for `lth_regs_stats`.
+adders. The `lth_regs` row is of this revision's RTL, mapped and timed by
+hand as `lth_regs` alone at `LANES = 128` with the scripts that made the table
+(commit fc05855), and gave the same figures as before the RTL change. The same
+RTL with the current script (`SYNTH_TOP=lth_regs scripts/synth.sh`) gave 4,729
+cells and 630.1 ps for `lth_regs` and 1,102 cells and 282.8 ps for
+`lth_regs_stats`.
 
 | Module | Instances | Cells each | Cells in all | Worst slack (ps) | First instance |
 | --- | --- | --- | --- | --- | --- |
