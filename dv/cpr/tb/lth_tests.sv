@@ -686,6 +686,25 @@ class lth_tests;
 
   //--------------------------------------------------------------------------
   // Reset in mid-traffic with a beat and an APB access right after release
+
+  // first cycle after release
+  task automatic check_release(bit err);
+    if (first_accept_cycle != release_cycle)
+      fail("beat in first cycle after release", 0, -1, -1, release_cycle, first_accept_cycle);
+    if (first_access_cycle != release_cycle)
+      fail("APB access in first cycle after release", 0, -1, -1, release_cycle,
+           first_access_cycle);
+    if (err) fail("write in first cycle after release", 0, -1, -1, 0, err);
+  endtask
+
+  task automatic restart_link(cfg_t c);
+    send_beats(rng.range(2, 20));
+    programmed_valid = 0;
+    start_link(c);
+    send_beats(2 * tx.frame_beats);
+    check_stats();
+  endtask
+
   task automatic test_reset();
     cfg_t c;
     int write_id;
@@ -710,22 +729,13 @@ class lth_tests;
       while (reset_left > 0) @(negedge clk);
       apb_wait(write_id, value, err);
       apb_wait(read_id, value, err);
-      if (first_accept_cycle != release_cycle)
-        fail("beat in first cycle after release", 0, -1, -1, release_cycle, first_accept_cycle);
-      if (first_access_cycle != release_cycle)
-        fail("APB access in first cycle after release", 0, -1, -1, release_cycle,
-             first_access_cycle);
-      if (err) fail("write in first cycle after release", 0, -1, -1, 0, err);
+      check_release(err);
 
       // reset values, then the link again
       for (int a = ADDR_CTRL; a <= ADDR_VAR_CTRL; a += 4) begin
         reg_read(12'(a), value);
       end
-      send_beats(rng.range(2, 20));
-      programmed_valid = 0;
-      start_link(c);
-      send_beats(2 * tx.frame_beats);
-      check_stats();
+      restart_link(c);
     end
   endtask
 
@@ -985,12 +995,7 @@ class lth_tests;
       reset_left = 1;
       apb_wait(write_id, value, err);
       apb_in_reset = 0;
-      if (first_accept_cycle != release_cycle)
-        fail("beat in first cycle after release", 0, -1, -1, release_cycle, first_accept_cycle);
-      if (first_access_cycle != release_cycle)
-        fail("APB access in first cycle after release", 0, -1, -1, release_cycle,
-             first_access_cycle);
-      if (err) fail("write in first cycle after release", 0, -1, -1, 0, err);
+      check_release(err);
 
       // nothing written in reset was kept, CTRL first before a frame start
       reg_read(ADDR_CTRL, value);
@@ -1020,11 +1025,7 @@ class lth_tests;
       end
 
       // the link again
-      send_beats(rng.range(2, 20));
-      programmed_valid = 0;
-      start_link(c);
-      send_beats(2 * tx.frame_beats);
-      check_stats();
+      restart_link(c);
     end
     phases_watched = 0;
     gaps.probability = 0.0;

@@ -497,18 +497,23 @@ class lth_eq_tests;
     end
   endtask
 
-  // Reset alone in mid-traffic, then a beat and an APB access in the first cycle after it
-  task automatic test_reset();
+  // Static link with beats in flight, ready for a reset
+  task automatic traffic_before_reset();
     cfg_t c;
-    logic [31:0] data;
-    bit err;
-    int id;
     plant_static(0, 0.3, 20.0, int'(seed));
     c = cfg_link(0, 0);
     write_cfg(c);
     commit();
     run_plant(2 * U + 17);
     wait_cycles(LATENCY / 2);
+  endtask
+
+  // Reset alone in mid-traffic, then a beat and an APB access in the first cycle after it
+  task automatic test_reset();
+    logic [31:0] data;
+    bit err;
+    int id;
+    traffic_before_reset();
     for (int round = 0; round < 2; round++) begin
       // The beat and the access wait in their queues while reset is asserted
       queue_random(1, 512);
@@ -538,19 +543,13 @@ class lth_eq_tests;
   // reset is refused, and the registers written in it read their reset values
   // after release.
   task automatic test_reset_apb();
-    cfg_t c;
     apb_req_t reqs[$];
     int ids[$];
     int first;
     int cycles;
     logic [31:0] data;
     bit err;
-    plant_static(0, 0.3, 20.0, int'(seed));
-    c = cfg_link(0, 0);
-    write_cfg(c);
-    commit();
-    run_plant(2 * U + 17);
-    wait_cycles(LATENCY / 2);
+    traffic_before_reset();
 
     // Legal values away from the reset values, so that a stored write shows
     reqs.push_back(request(1, ADDR_ADAPT, 7));

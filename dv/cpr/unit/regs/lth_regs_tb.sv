@@ -226,16 +226,14 @@ module lth_regs_tb #(
   endfunction
 
   function automatic logic [31:0] reset_value(int i);
-    int n1_limit = (2 * LANES - 1 < 255) ? 2 * LANES - 1 : 255;
-    int n2_limit = (2 * LANES - 1 < 63) ? 2 * LANES - 1 : 63;
     if (entry_name[i] == "BUILD") return build_value();
     // Small builds clamp the window reset values to their limits
     if (entry_name[i] == "WINDOW") begin
       logic [31:0] value = entry_reset[i];
       int n1 = (value & field("WINDOW_N1_MASK")) >> field("WINDOW_N1_SHIFT");
       int n2 = (value & field("WINDOW_N2_MASK")) >> field("WINDOW_N2_SHIFT");
-      if (n1 > n1_limit) n1 = n1_limit;
-      if (n2 > n2_limit) n2 = n2_limit;
+      if (n1 > N1_LIMIT) n1 = N1_LIMIT;
+      if (n2 > N2_LIMIT) n2 = N2_LIMIT;
       value = (32'(n1) << field("WINDOW_N1_SHIFT")) | (32'(n2) << field("WINDOW_N2_SHIFT"));
       return value & readable_mask(i);
     end
