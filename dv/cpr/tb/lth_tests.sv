@@ -710,6 +710,7 @@ class lth_tests;
     int write_id;
     int read_id;
     logic [31:0] value;
+    bit write_err;
     bit err;
     link_snr_db = 18.0;
     for (int round = 0; round < 3; round++) begin
@@ -727,9 +728,9 @@ class lth_tests;
       read_id = apb_post(0, ADDR_MODE, 0);
       @(negedge clk);
       while (reset_left > 0) @(negedge clk);
-      apb_wait(write_id, value, err);
+      apb_wait(write_id, value, write_err);
       apb_wait(read_id, value, err);
-      check_release(err);
+      check_release(write_err);
 
       // reset values, then the link again
       for (int a = ADDR_CTRL; a <= ADDR_VAR_CTRL; a += 4) begin
