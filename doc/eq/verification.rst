@@ -199,15 +199,15 @@ misses.
 ============================ ============ ======================================
 Suite                        Time (s)     Result
 ============================ ============ ======================================
-``eq_fft``                   824          10 of 10 sets pass
-``eq_adapt``                 797          10 of 10 pass
-``eq_top`` at ``LANES = 16`` 769          16 of 16 pass
-``eq_top`` at ``LANES = 8``  414          16 of 16 pass
-``eq_filter``                121          2 of 2 pass
-``eq_tracker``               294          27 of 27 pass
-``eq_ingress``               62           9 of 9 pass
-``eq_regs``                  56           28 of 28 pass
+``eq_fft``                   475          10 of 10 sets pass
+``eq_adapt``                 529          10 of 10 pass
+``eq_top`` at ``LANES = 16`` 457          17 of 17 pass
+``eq_top`` at ``LANES = 8``  258          17 of 17 pass
+``eq_filter``                70           2 of 2 pass
+``eq_tracker``               180          27 of 27 pass
+``eq_ingress``               39           9 of 9 pass
+``eq_regs``                  43           30 of 30 pass
 ============================ ============ ======================================
 
-The whole part took 855 s on 4 jobs, beside the phase recovery's part and
+The whole part took 530 s on 4 jobs, beside the phase recovery's part and
 the proofs.
