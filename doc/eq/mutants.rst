@@ -97,8 +97,8 @@ A later run in ``.ci/run``, with the clamp functions rewritten and a filter
 whose bins registered their inputs, gave the same closing line in 871 s on 2
 jobs. When the registered bins came back, only the three filter rows were run
 again (``MUTANTS_ONLY="m07 m08 m09"``, one job), and each was killed with the
-first failure given in the table. The ``.ci/run`` pre-check of this
-revision ran the whole table again and gave the same closing line in 1,389 s
+first failure given in the table. The ``.ci/run`` pre-check of commit
+7657fad ran the whole table again and gave the same closing line in 1,389 s
 on 2 jobs, the waiver proof passing in 59 s.
 
 ======== ==== ====== ======== ===========

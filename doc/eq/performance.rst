@@ -447,7 +447,7 @@ Test                      Static (dB)  Rotating (dB)  ``snr_loss_db``   ``static
 ``track_behind_50k`` 3    18.274       18.222         0.052             0.126              0                   pass
 ========================= ============ ============== ================= ================== =================== ======
 
-Each row took about 8 minutes in the test pool of ``make test``. The 500 krad/s row
+Each row took about 4 minutes in the test pool of ``make test``. The 500 krad/s row
 misses both criteria and is a known failure. Its static reference reached
 the same SNR as the others, so the loss comes from the rotation. The block
 trace below and the probe of the next section were taken before training

@@ -166,7 +166,7 @@ Results
 ~~~~~~~
 
 The equalizer's part of ``make coverage`` was run by the ``.ci/run``
-pre-check of this revision, with half of the 8 jobs. Every suite passed, and
+pre-check of commit 7657fad, with half of the 8 jobs. Every suite passed, and
 the block passed on all three criteria.
 
 ================================ ================== ==================
