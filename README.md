@@ -409,10 +409,8 @@ reports (`make pnr`). A per-lane chain is laid out as one lane between
 registers, the window sum at 8 lanes (at 16 it already takes 35,000 cells) and
 the shared units at `LANES = 4`, to keep each layout within the machine. The
 minutes are wall times of the whole flow on a machine shared with CI and other
-runs. Twelve layouts were run again on this revision's RTL with the
-constraints above, and all pass. The `slip` row is of the earlier
-constraints, whose minimum output delay of +0.05 T left hold at the unit's
-outputs unchecked, and was not run again:
+runs. All thirteen were laid out from this revision's RTL with the
+constraints above, and all pass:
 
 | Layout | Top and configuration | Cells | Area (um2) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -428,13 +426,15 @@ outputs unchecked, and was not run again:
 | `freq_tracker` | `lth_freq_tracker`, `LANES = 4` | 8,455 | 1,106.3 | 376.3 | 39.8 | 1,074.9 | 18.7 | 36.9 |
 | `regs` | `lth_regs`, `LANES = 4` | 9,755 | 1,193.2 | 364.0 | 39.8 | 833.6 | 18.9 | 26.5 |
 | `ingress` | `lth_ingress`, `LANES = 4` | 14,961 | 2,190.9 | 1,035.1 | 53.9 | 1,365.2 | 23.3 | 59.3 |
-| `slip` | `lth_slip`, `LANES = 4` | 53,076 | 6,224.2 | 37.9 | 61.8 | 999.9 | 24.8 | 197 |
+| `slip` | `lth_slip`, `LANES = 4` | 53,076 | 6,224.2 | 37.9 | 61.8 | 999.9 | 24.8 | 105.6 |
 
 The slip corrector is the one shared unit above 40,000 cells at `LANES = 4`,
 and was laid out whole at that size because its pilot vote and statistics
 span every lane. Its worst WC setup path runs through the pilot vote of one
-polarization in `lth_slip_scan` (vote to slip count, cycle 49 to 50), and
-its detailed route peaked at 13.9 GB.
+polarization in `lth_slip_scan` (vote to slip count, cycle 49 to 50). Its
+worst BC hold path is internal (`mark[46]` to `mark[47]`). Timed by hand in
+OpenSTA on the final layout of `make pnr`, its outputs meet the 104 ps hold
+requirement at BC with at least 79.8 ps to spare (`out_sym[151]`).
 
 ### Equalizer
 
@@ -507,7 +507,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | Four branches count as uncovered | two `if` arms of `lth_cordic_rotate.sv` that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return`. The saturating arm of the statistics counters in `lth_regs_stats.sv` needs a counter at 2**32 - 1, as `CNT_SAT` does. The clamp in `select_copies` of `lth_window_sum.sv` is not taken at any size that the coverage run simulates |
 | Full-size timing is spoiled by unbuffered fan-out (`make synth`) | no tool run holds the block at 128 lanes flat. Each distinct module is mapped with its children as black boxes and timed with their extracted models, so a register that feeds the same input of 256 child models is driven by one small cell. Stage 1, stage 2, the slip corrector and the top miss timing this way (-4,939.9, -3,281.5, -6,215.8 and -2,604.6 ps), for example `weight_cfg_q[4143]` of stage 1 into `in_rshift[2]` of every lane term through one INVx1. A buffering step on each module netlist before timing, such as the flow's `repair_design`, is still missing, so the full-size slack of the units above the leaves is not a timing result yet. Constants and unused outputs are also not optimized across module boundaries, and a model keeps the slews and loads of its own run. The four flat runs at `LANES = 4` (`make synth-flat`) have finished and meet timing |
 | Synthesis slack varies between runs of the same RTL (`make synth-flat`) | the slip corrector's stage-46 phase sum measured -209.1 ps and +186.3 ps in two runs of the old RTL. With `base + lane * W` registered from the cycle-44 NCO words it measured +390.1 ps in one run of `slip_4`, and +448.7 ps inside `cpr_default_4` on the old RTL, so one run per change is thin evidence |
-| Layouts need the machine nearly to themselves (`make pnr`) | every unit is laid out at reduced size or as one lane, not whole at `LANES = 128`. The slip corrector's detailed route peaked at 13.9 GB and its whole flow took 197 minutes, after a first attempt was stopped during placement to free memory for CI. An earlier detailed route of `nco_rotate` was killed by the kernel for memory (5.4 GB) while CI, the gate run and two other routes were running, and passed when run again. The slip corrector's WC setup margin is 37.9 ps, the smallest of the 13 |
+| Layouts need the machine nearly to themselves (`make pnr`) | every unit is laid out at reduced size or as one lane, not whole at `LANES = 128`. The slip corrector's detailed route peaked at 13.7 GB, so it was held for five minutes while the CI run beside it elaborated the equalizer at `LANES = 128` (14 GB), and its whole flow took 105.6 minutes with that pause. An earlier detailed route of `nco_rotate` was killed by the kernel for memory (5.4 GB) while CI, the gate run and two other routes were running, and passed when run again. The slip corrector's WC setup margin is 37.9 ps, the smallest of the 13 |
 | Unit boundaries are not closed for setup (`make pnr`) | a unit's inputs are assumed valid 0.2 T after the edge, but a neighbour's outputs are held only to be valid 0.2 T before the next edge, that is 0.8 T after it. The two maximum delays add up to 0.4 T rather than T, so the layouts show setup across a boundary only where one side's path is short, as at an output taken straight from a flop. The flat synthesis runs at `LANES = 4` (`make synth-flat`) time the boundary paths of the phase recovery before placement and meet timing, but no layout does |
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
 | Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`). Yosys proves each of the 40 gate functions used equal to the platform's Verilog model first. Each flop type used is simulated beside the platform's model in Icarus through every change of one input from every state the model reaches, and then replayed in Verilator against the model's trace (`scripts/gate_flop_check.sh`). That check uses 0 and 1 only, with no X or Z input, no simultaneous input changes, no timing checks and no start from X. The reset check in Icarus uses the unmodified models |
