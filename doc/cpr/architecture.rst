@@ -249,8 +249,9 @@ platform) and times every netlist in OpenSTA with the slow-corner NLDM
 libraries at 2,083 ps. The constraint file
 ``syn/constraint.sdc`` gives every port a maximum delay of 20% of the period.
 The minimum delay is +5% at inputs and -5% at outputs, so the hold checks of
-two neighbouring units meet at their boundary. The reset is not timed there, because it reaches
-the flops as one unbuffered net until the reset tree is built in layout.
+two neighbouring units meet at their boundary. The reset is not timed there,
+because it reaches the flops as one unbuffered net until the reset tree is
+built in layout.
 
 The whole block at 128 lanes is several million cells, more than one Yosys
 run can hold in this machine's memory, so no run ever holds it flat. Yosys

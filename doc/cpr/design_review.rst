@@ -51,9 +51,10 @@ formal document.
        with its units kept, 480 MHz on ASAP7, slow corner) meets timing with
        a worst slack of +303.3 ps, on the RTL before the slip corrector took
        its NCO ramp a cycle early. The slip corrector alone (job ``slip_4``)
-       meets timing with +228.4 ps after that change. The thirteen ``make pnr``
-       layouts of the README, among them the paired-CORDIC lane and the window sum at 8
-       lanes, have positive setup and hold slack at both corners. The flat
+       meets timing with +228.4 ps after that change. The thirteen
+       ``make pnr`` layouts of the README, among them the paired-CORDIC lane
+       and the window sum at 8 lanes, have positive setup and hold slack at
+       both corners. The flat
        jobs of the three reduced builds meet timing as well. ``make synth``
        maps the full size module by module, and every leaf module meets
        timing there, but stage 1, stage 2, the slip corrector and the top
