@@ -37,6 +37,7 @@ params_l4 := 4 1 1 1
 params_l4_noml := 4 0 1 1
 params_l4_nocross := 4 1 0 1
 params_l4_notrk := 4 1 1 0
+params_l64_noml := 64 0 1 1
 params_l128 := 128 1 1 1
 params_l128_noml := 128 0 1 1
 params_l128_nocross := 128 1 0 1

@@ -287,14 +287,20 @@ class lth_perf_tests extends lth_tests;
     real err_im;
     longint data_symbols;
     int fd;
+    int pilot_spacing;
+    real carrier_start;
     operating_point(modulation);
     // Without phase noise the longest windows leave the least estimator noise.
     // 16QAM keeps its link window N1 along with its A4 table, which only the
     // build with the ML stage loads here.
     c = cfg_point(modulation, NMAX2, point_snr_db, 1'b0);
     if (modulation != 0 || !HAS_ML) c.n1 = NMAX1;
-    bring_up(c, 64, point_snr_db, 0.0);
-    laser.phase = 0.3;
+    pilot_spacing = 64;
+    void'($value$plusargs("PILOT_SPACING=%d", pilot_spacing));
+    bring_up(c, pilot_spacing, point_snr_db, 0.0);
+    carrier_start = 0.3;
+    void'($value$plusargs("PHASE=%f", carrier_start));
+    laser.phase = carrier_start;
     start_watch();
     repeat (beats) send_recorded(make_beat());
     stop_watch();
@@ -335,9 +341,11 @@ class lth_perf_tests extends lth_tests;
     end
 
     figure($sformatf({"snr_evm_db=%0.3f snr_in_db=%0.1f delta_db=%0.3f rtl_ber=%0.3e errors=%0d ",
-                      "real_ber=%0.3e real_errors=%0d bits=%0d symbols=%0d n1=%0d n2=%0d spacing=%0d"},
+                      "real_ber=%0.3e real_errors=%0d bits=%0d symbols=%0d n1=%0d n2=%0d spacing=%0d ",
+                      "phase=%0.4f pilot_spacing=%0d"},
                      snr_evm, point_snr_db, snr_evm - point_snr_db, rtl.rate(), rtl.errors,
-                     ideal.rate(), ideal.errors, rtl.bits, data_symbols, c.n1, c.n2, c.spacing));
+                     ideal.rate(), ideal.errors, rtl.bits, data_symbols, c.n1, c.n2, c.spacing,
+                     carrier_start, pilot_spacing));
     if (abs_real(snr_evm - point_snr_db) > 0.1)
       miss($sformatf("EVM SNR %0.3f dB against %0.1f dB", snr_evm, point_snr_db));
     pass();
@@ -523,12 +531,22 @@ class lth_perf_tests extends lth_tests;
     longint checked;
     int misses;
     string first_miss;
+    int pilot_spacing;
+    real offset;
 
+    // Sweeps outside the case list can change the window, the pilot spacing
+    // and the angle of the whole schedule
     operating_point(modulation);
+    void'($value$plusargs("N1=%d", point_n1));
+    pilot_spacing = 16;
+    void'($value$plusargs("PILOT_SPACING=%d", pilot_spacing));
+    offset = 0.0;
+    void'($value$plusargs("PHASE_OFFSET=%f", offset));
+
     // The A4 table of 16QAM stays the one of the link SNR
     c = cfg_point(modulation, min_int(point_n1, 63),
                   (modulation == 0 && HAS_ML) ? point_snr_db : 1000.0, 1'b0);
-    bring_up(c, 16, 1000.0, 0.0);
+    bring_up(c, pilot_spacing, 1000.0, 0.0);
 
     // The reference sums over the estimate's own window, but an output also
     // depends on its neighbours' decisions, whose stage-1 windows reach h1
@@ -538,16 +556,16 @@ class lth_perf_tests extends lth_tests;
 
     // A slow sweep over a quarter turn and past both ends, then jumps
     step = PI / 128.0;
-    angles.push_back(-PI / 4.0 - 4.0 * step);
+    angles.push_back(offset - PI / 4.0 - 4.0 * step);
     holds.push_back(5);
     settles.push_back(2 * LANES);
     for (int a = -3; a < 68; a++) begin
-      angles.push_back(-PI / 4.0 + real'(a) * step);
+      angles.push_back(offset - PI / 4.0 + real'(a) * step);
       holds.push_back(3);
       settles.push_back(0);
     end
     foreach (jumps[j]) begin
-      angles.push_back(PI * jumps[j]);
+      angles.push_back(offset + PI * jumps[j]);
       holds.push_back(5);
       settles.push_back(2 * LANES);
     end
@@ -631,10 +649,11 @@ class lth_perf_tests extends lth_tests;
 
     figure($sformatf({"worst_vs_samples_lsb=%0d (%0.2f) misses=%0d worst_vs_applied_lsb=%0.2f ",
                       "rms_vs_applied_lsb=%0.2f ",
-                      "symbols=%0d angles=%0d window=%0d reach=%0d ml=%0d"},
+                      "symbols=%0d angles=%0d window=%0d reach=%0d ml=%0d pilot_spacing=%0d ",
+                      "offset=%0.4f"},
                      worst_lsb, worst_ref, misses, worst_applied,
                      $sqrt(sum_applied / real'((checked > 0) ? checked : 1)), checked,
-                     angles.size(), 2 * half + 1, reach, HAS_ML));
+                     angles.size(), 2 * half + 1, reach, HAS_ML, pilot_spacing, offset));
     if (checked == 0) miss("no symbols checked");
     if (misses > 0) miss($sformatf("%0d phases off by more than 1 LSB, first at %s", misses,
                                    first_miss));

@@ -1,0 +1,152 @@
+#!/usr/bin/env bash
+# Runs the constant-phase and EVM tests of the build without the ML stage over seeds, angles, windows and pilot spacings
+# Usage: scripts/noml_sweep.sh BUILD_DIR [RUNS] [JOBS] [VARIANTS]
+# VARIANTS is a comma-separated list of testbench variants without the ML
+# stage, by default l128_noml. The EVM runs are made at LANES = 128 only.
+set -uo pipefail
+build=$(realpath -m "${1:?build folder}")
+runs=${2:-16}
+jobs=${3:-2}
+variants=${4:-l128_noml}
+repo=$(cd "$(dirname "$0")/.." && pwd)
+logs=$build/sweep_logs
+summary=$logs/runs.txt
+mkdir -p "$logs"
+rm -rf "$logs"/*.log "$logs/figures" "$summary"
+sweep_start=$SECONDS
+
+# builds, with the per-lane blocks verilated once at 64 lanes as at 128
+for v in ${variants//,/ }; do
+  case $v in
+    l*_noml) ;;
+    *) echo "noml_sweep: $v is not a variant without the ML stage"; exit 1 ;;
+  esac
+  hier=
+  [ "${v%%_*}" != l64 ] || hier=HIER=1
+  if ! make -C "$repo/dv/cpr/tb" --no-print-directory -s build VARIANT="$v" BUILD_ROOT="$build/tb" \
+    JOBS="$jobs" $hier; then
+    echo "noml_sweep: $v build failed"
+    exit 1
+  fi
+done
+
+# A run counts only with its figure line, its verdict line, an exit status of
+# 0 or 1, no simulator error or assertion, and no failure other than the
+# target miss that the figure measures. Anything else fails the sweep.
+run_one() {
+  local v=$1 test=$2 n1=$3 pilots=$4 seed=$5 angle=$6
+  local name="$v.$test.n$n1.p$pilots.s$seed"
+  local log=$logs/$name.log
+  local plusargs="+PILOT_SPACING=$pilots"
+  local figure status other
+  case $test in
+    const_phase_*) plusargs="$plusargs +N1=$n1 +PHASE_OFFSET=$angle" ;;
+    evm_*) plusargs="$plusargs +PHASE=$angle" ;;
+  esac
+  mkdir -p "$logs/figures/$name"
+  timeout 900 "$build/tb/$v/Vlth_tb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    +TEST="$test" +SEED="$seed" +FIGURE_DIR="$logs/figures/$name" $plusargs >"$log" 2>&1
+  status=$?
+  figure=$(sed -n "s/^FIGURE $test //p" "$log")
+  # The testbench stops at its first failure with a fatal error and a stop,
+  # which are expected only after the target miss
+  other=$(grep "FAIL\|%Error\|%Fatal\|%Warning\|Assertion" "$log" \
+    | grep -v "^FAIL $test [0-9]* phases off by more than 1 LSB\|^FAIL $test EVM SNR " \
+    | grep -v "^FAIL test=$test seed=$seed beat=- pol=- lane=- field=\([0-9]* phases off by more than 1 LSB\|EVM SNR \)" \
+    | grep -v "^TEST $test seed $seed: FAIL ")
+  if grep -q "^FAIL test=$test seed=$seed beat=- pol=- lane=- field=\([0-9]* phases off by more than 1 LSB\|EVM SNR \)" "$log"; then
+    other=$(grep -v "^\[[0-9]*\] %Fatal: [^ ]*lth_tb_top.sv:[0-9]*: Assertion failed in lth_tb_top.report_fail_text: check failed$" <<<"$other" \
+      | grep -v "^%Error: [^ ]*lth_tb_top.sv:[0-9]*: Verilog \$stop$")
+  fi
+  other=$(head -1 <<<"$other" | cut -c1-200)
+  if [ -z "$figure" ] || [ -n "$other" ] || { [ "$status" -ne 0 ] && [ "$status" -ne 1 ]; } \
+    || ! grep -q "^TEST $test seed $seed: \(PASS\|FAIL\)" "$log"; then
+    echo "$v $test n1=$n1 pilots=$pilots seed=$seed INVALID exit $status: ${other:-no figure or verdict}"
+    return 0
+  fi
+  echo "$v $test n1=$n1 pilots=$pilots seed=$seed angle=$angle $figure"
+}
+export -f run_one
+export build logs
+
+# Plan: each format at the longest window of the width (the Windows settings
+# of a link without phase noise) and at its operating-point window. The
+# constant-phase schedule is turned by an angle below its own step. Its jumps
+# settle for two beats, which is too short for the slip corrector to undo
+# their quarter turns with pilots every 256 symbols, so it runs with pilots
+# every 16 and 64 symbols only. The EVM runs take all three spacings, and
+# their carrier stays within 0.7 rad of zero. From near an eighth of a turn
+# stage 1 can start a quarter turn away, and the symbols before the pilots
+# correct it would dominate the EVM. Both angles follow from the seed.
+plan() {
+  local v lanes longest m point n1 pilots seed
+  local points=(17 61 51 221)
+  local formats=(16qam 32qam 64qam 128qam)
+  for v in ${variants//,/ }; do
+    lanes=${v%%_*}
+    lanes=${lanes#l}
+    longest=$((2 * lanes - 1 < 255 ? 2 * lanes - 1 : 255))
+    for m in 0 1 2 3; do
+      point=$((points[m] < longest ? points[m] : longest))
+      for n1 in $(printf '%s\n' "$longest" "$point" | sort -un); do
+        for pilots in 16 64; do
+          for seed in $(seq 1 "$runs"); do
+            echo "$v const_phase_noml_${formats[m]} $n1 $pilots $seed" \
+              "$(awk -v s="$seed" 'BEGIN { f = s * 0.6180339887; printf "%.5f", (f - int(f)) * 3.14159265358979 / 128 }')"
+          done
+        done
+      done
+      [ "$lanes" -eq 128 ] || continue
+      for pilots in 16 64 256; do
+        for seed in $(seq 1 "$runs"); do
+          echo "$v evm_noml_${formats[m]} $longest $pilots $seed" \
+            "$(awk -v s="$seed" 'BEGIN { f = s * 0.7548776662; printf "%.5f", (2 * (f - int(f)) - 1) * 0.7 }')"
+        done
+      done
+    done
+  done
+}
+
+plan >"$logs/plan.txt"
+xargs -P "$jobs" -n 6 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "$5"' <"$logs/plan.txt" | sort >"$summary"
+
+# Worst constant-phase error and EVM range of each setting
+awk '
+  $6 ~ /^angle=/ && $2 ~ /const_phase/ {
+    key = $1 " " $2 " " $3 " " $4
+    split($7, w, "="); worst = w[2] + 0
+    for (i = 8; i <= NF; i++) if ($i ~ /^misses=/) { split($i, m, "="); misses[key] += m[2] }
+      else if ($i ~ /^symbols=/) { split($i, c, "="); checked[key] += c[2] }
+    n[key]++
+    if (!(key in hi) || worst > hi[key]) { hi[key] = worst; at[key] = $5 " " $6 }
+    if (!(key in lo) || worst < lo[key]) lo[key] = worst
+    list[key] = list[key] " " worst
+  }
+  $6 ~ /^angle=/ && $2 ~ /evm/ {
+    key = $1 " " $2 " " $3 " " $4
+    for (i = 7; i <= NF; i++) if ($i ~ /^delta_db=/) { split($i, d, "="); delta = d[2] + 0 }
+    n[key]++
+    if (!(key in hi) || delta > hi[key]) hi[key] = delta
+    if (!(key in lo) || delta < lo[key]) { lo[key] = delta; at[key] = $5 " " $6 }
+    evm[key] = 1
+  }
+  END {
+    for (key in n) {
+      if (key in evm)
+        printf "%s runs=%d delta_db=%.3f..%.3f lowest at %s\n", key, n[key], lo[key], hi[key], at[key]
+      else {
+        k = split(substr(list[key], 2), v, " ")
+        for (i = 1; i <= k; i++) for (j = i + 1; j <= k; j++) if (v[j] < v[i]) { t = v[i]; v[i] = v[j]; v[j] = t }
+        printf "%s runs=%d worst_lsb=%d median_lsb=%s least_lsb=%d off_by_more_than_1=%d/%d worst at %s\n",
+          key, n[key], hi[key], v[int((k + 1) / 2)], lo[key], misses[key], checked[key], at[key]
+      }
+    }
+  }' "$summary" | sort -k1,1 -k2,2 -k3,3V -k4,4V | tee "$logs/summary.txt"
+
+# Every planned run must have a figure
+planned=$(wc -l <"$logs/plan.txt")
+counted=$(grep -c " angle=" "$summary")
+invalid=$(grep -c " INVALID " "$summary")
+grep " INVALID " "$summary"
+echo "noml_sweep: $planned planned, $counted counted, $invalid invalid, $((SECONDS - sweep_start)) s"
+test "$counted" -eq "$planned"
