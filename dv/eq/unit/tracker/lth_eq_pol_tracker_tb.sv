@@ -24,7 +24,8 @@ module lth_eq_pol_tracker_tb #(
   localparam int LATENCY_OUT = L_ROTATE;
   localparam int LATENCY_ENGINE = L_ROTATE + L_ERROR;
   localparam int REPORT_LIMIT = 10;
-  // Monitor results are read LATENCY + 16 cycles after the block's last beat entered the block
+  // Monitors and counters in the interface specification bound a result by
+  // LATENCY + 16 cycles, of which L_ROTATE + 16 remain once a beat reaches the tracker
   localparam int MONITOR_BOUND = L_ROTATE + 16;
   localparam longint J_UNIT = 64'sd1 <<< 32;
   localparam longint RESULT_MAX = (64'sd1 <<< 32) - 1;
