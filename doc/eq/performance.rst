@@ -406,10 +406,14 @@ the first microseconds and shows only as the angle grows.
 
 Every test makes two runs from reset with the same loaded taps, channel, data
 and noise. The static reference has the rate set to 0, and the second run
-rotates. The blocks are fitted as in `Output SNR`_. The SNR of a run comes
-from the mean of its measured blocks' noise-to-signal ratios, that is
-``-10 log10`` of the mean of ``10**(-SNR/10)``, so one bad block weighs more
-than in a mean of dB values. A mapping change is a block, from the
+rotates. Each run feeds 43,152 beats through the RTL and the model in
+lockstep, which are the ``2 U`` = 1,152 beats with the loops stopped, the
+2,000 beats of settling and the 40,000 measured beats. A test of two runs
+thus takes 86,304 beats. The training runs in the model alone and is not
+part of this count. The blocks are fitted as in `Output SNR`_. The SNR of a
+run comes from the mean of its measured blocks' noise-to-signal ratios, that
+is ``-10 log10`` of the mean of ``10**(-SNR/10)``, so one bad block weighs
+more than in a mean of dB values. A mapping change is a block, from the
 first one after the commit of the link setting, whose fitted mapping or
 delay differs from that of the first.
 
@@ -458,8 +462,7 @@ falling from 17.0 dB at the commit of the link setting to 0 dB over about
 460 blocks. The fitted mapping then swaps and the SNR climbs back to 16 dB,
 and the pattern repeats about every 380 blocks. Half a turn of the rotation
 takes 377 blocks, so the output hardly follows the rotation at that rate.
-Every static reference is within 0.14 dB of the input SNR. A row runs
-86,304 beats through the RTL and the model in lockstep.
+Every static reference is within 0.14 dB of the input SNR.
 
 Cause of the 500 krad/s failure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
