@@ -247,11 +247,10 @@ Synthesis and timing
 the libraries and excluded cells that the OpenROAD flow lists for the
 platform) and times every netlist in OpenSTA with the slow-corner NLDM
 libraries at 2,083 ps. The constraint file
-``syn/constraint.sdc`` gives every port a maximum delay of 20% of the period.
-The minimum delay is +5% at inputs and -5% at outputs, so the hold checks of
-two neighbouring units meet at their boundary. The reset is not timed there,
-because it reaches the flops as one unbuffered net until the reset tree is
-built in layout.
+``syn/constraint.sdc`` gives the ports the same minimum and maximum delays as
+the layouts, and the README explains them in the Phase recovery part of
+Measured results. The reset is not timed in synthesis, because it reaches the
+flops as one unbuffered net until the reset tree is built in layout.
 
 The whole block at 128 lanes is several million cells, more than one Yosys
 run can hold in this machine's memory, so no run ever holds it flat. Yosys
@@ -281,7 +280,7 @@ a register that feeds the same input of every lane's child is left with one
 small driver. Stage 1, stage 2 and the slip corrector fail on such nets
 until a buffering step is added before timing. A
 model holds the child's arcs for the slews and loads of its own run. A module
-timed alone also gets the 20% port budgets of the constraint file, which its
+timed alone also gets the port budgets of the constraint file, which its
 parent's run replaces with the real paths. Delay lines are mapped to flops,
 and the netlists are neither buffered nor placed, which is left to layout.
 
