@@ -22,7 +22,7 @@ params_no_tracker := HAS_TRACKER=0
 # and every generate branch that depends on the build options is still read.
 ELAB_LANES ?= 16
 
-.PHONY: all ci lint elab test coverage synth synth-cpr synth-eq synth-flat synth-lane formal mutants pnr gate clean \
+.PHONY: all ci lint elab test coverage synth synth-cpr synth-eq synth-flat synth-lane formal mutants pnr gate sweep-noml clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(FORMAL_PROOFS)) \
 	$(addprefix formal-eq-,$(EQ_FORMAL_PROOFS)) \
 	$(addprefix lint-eq-,$(EQ_LANES)) $(addprefix elab-eq-,$(EQ_LANES))
@@ -146,6 +146,13 @@ synth-lane:
 
 gate:
 	scripts/gate_check.sh $(BUILD_DIR)/gate
+
+# Seeds per setting, and testbench variants without the ML stage
+SWEEP_RUNS ?= 16
+SWEEP_VARIANTS ?= l128_noml,l64_noml,l16_noml
+
+sweep-noml:
+	scripts/noml_sweep.sh $(BUILD_DIR)/sweep_noml $(SWEEP_RUNS) $(JOBS) $(SWEEP_VARIANTS)
 
 # Each block's table runs on its own and closes with its own summary. Both
 # run even when the first fails.

@@ -12,7 +12,8 @@ repo=$(cd "$(dirname "$0")/.." && pwd)
 logs=$build/sweep_logs
 summary=$logs/runs.txt
 mkdir -p "$logs"
-rm -rf "$logs"/*.log "$logs/figures" "$summary"
+rm -f "$logs"/*.log "$summary" "$logs/counted.txt"
+rm -rf "$logs/figures"
 sweep_start=$SECONDS
 
 # builds, with the per-lane blocks verilated once at 64 lanes as at 128
@@ -30,51 +31,109 @@ for v in ${variants//,/ }; do
   fi
 done
 
-# A run counts only with its figure line, its verdict line, an exit status of
-# 0 or 1, no simulator error or assertion, and no failure other than the
-# target miss that the figure measures. Anything else fails the sweep.
+# A run counts only with one figure line whose settings are those planned,
+# its verdict line, an exit status that matches the verdict, no simulator
+# error or assertion, and no failure other than the target miss that the
+# figure measures. Anything else fails the sweep.
 run_one() {
   local v=$1 test=$2 n1=$3 pilots=$4 seed=$5 angle=$6
   local name="$v.$test.n$n1.p$pilots.s$seed"
   local log=$logs/$name.log
   local plusargs="+PILOT_SPACING=$pilots"
-  local figure status other
+  local figure figures status other passed failed target reason
   case $test in
     const_phase_*) plusargs="$plusargs +N1=$n1 +PHASE_OFFSET=$angle" ;;
-    evm_*) plusargs="$plusargs +PHASE=$angle" ;;
+    # The EVM test writes its BER file to the working folder by default, where
+    # parallel runs would overwrite each other
+    evm_*)
+      mkdir -p "$logs/figures/$name"
+      plusargs="$plusargs +PHASE=$angle +FIGURE_DIR=$logs/figures/$name" ;;
   esac
-  mkdir -p "$logs/figures/$name"
   timeout 900 "$build/tb/$v/Vlth_tb_top" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-    +TEST="$test" +SEED="$seed" +FIGURE_DIR="$logs/figures/$name" $plusargs >"$log" 2>&1
+    +TEST="$test" +SEED="$seed" $plusargs >"$log" 2>&1
   status=$?
-  figure=$(sed -n "s/^FIGURE $test //p" "$log")
+  figures=$(grep -c "^FIGURE $test " "$log")
+  figure=$(sed -n "s/^FIGURE $test //p" "$log" | head -1)
+  passed=$(grep -c "^TEST $test seed $seed: PASS" "$log")
+  failed=$(grep -c "^TEST $test seed $seed: FAIL" "$log")
+  target=0
+  if grep -q "^FAIL test=$test seed=$seed beat=- pol=- lane=- field=\([0-9]* phases off by more than 1 LSB\|EVM SNR \)" "$log"; then
+    target=1
+  fi
+
   # The testbench stops at its first failure with a fatal error and a stop,
   # which are expected only after the target miss
   other=$(grep "FAIL\|%Error\|%Fatal\|%Warning\|Assertion" "$log" \
     | grep -v "^FAIL $test [0-9]* phases off by more than 1 LSB\|^FAIL $test EVM SNR " \
     | grep -v "^FAIL test=$test seed=$seed beat=- pol=- lane=- field=\([0-9]* phases off by more than 1 LSB\|EVM SNR \)" \
     | grep -v "^TEST $test seed $seed: FAIL ")
-  if grep -q "^FAIL test=$test seed=$seed beat=- pol=- lane=- field=\([0-9]* phases off by more than 1 LSB\|EVM SNR \)" "$log"; then
+  if [ "$target" -eq 1 ]; then
     other=$(grep -v "^\[[0-9]*\] %Fatal: [^ ]*lth_tb_top.sv:[0-9]*: Assertion failed in lth_tb_top.report_fail_text: check failed$" <<<"$other" \
       | grep -v "^%Error: [^ ]*lth_tb_top.sv:[0-9]*: Verilog \$stop$")
   fi
   other=$(head -1 <<<"$other" | cut -c1-200)
-  if [ -z "$figure" ] || [ -n "$other" ] || { [ "$status" -ne 0 ] && [ "$status" -ne 1 ]; } \
-    || ! grep -q "^TEST $test seed $seed: \(PASS\|FAIL\)" "$log"; then
-    echo "$v $test n1=$n1 pilots=$pilots seed=$seed INVALID exit $status: ${other:-no figure or verdict}"
+
+  if [ "$status" -ne 0 ] && [ "$status" -ne 1 ]; then
+    reason="killed or timed out"
+  elif [ -n "$other" ]; then
+    reason=$other
+  elif [ "$figures" -ne 1 ]; then
+    reason="$figures figure lines"
+  else
+    case "$status $passed $failed $target" in
+      "0 1 0 0" | "1 0 1 1") reason=$(figure_error "$test" "$n1" "$pilots" "$angle" <<<"$figure") ;;
+      *) reason="$passed passing and $failed failing verdicts, target miss $target" ;;
+    esac
+  fi
+  if [ -n "$reason" ]; then
+    echo "$v $test n1=$n1 pilots=$pilots seed=$seed INVALID exit $status: $reason"
     return 0
   fi
   echo "$v $test n1=$n1 pilots=$pilots seed=$seed angle=$angle $figure"
 }
-export -f run_one
+
+# Checks that the figure has every field the summary reads, each once and
+# numeric, and that it was measured at the planned window, spacing and angle.
+# The testbench prints the angle to four decimals.
+figure_error() {
+  awk -v test="$1" -v n1="$2" -v pilots="$3" -v angle="$4" '
+    function get(name) {
+      if (!(name in f) || f[name] !~ /^-?[0-9]+(\.[0-9]+)?$/) bad = bad " " name
+      return f[name] + 0
+    }
+    {
+      for (i = 1; i <= NF; i++) {
+        if (split($i, kv, "=") != 2) continue
+        if (kv[1] in f) bad = bad " repeated " kv[1]
+        f[kv[1]] = kv[2]
+      }
+    }
+    END {
+      if (test ~ /^const_phase_/) {
+        get("worst_vs_samples_lsb"); get("misses"); get("symbols")
+        if (get("window") != n1) bad = bad " window"
+        given = get("offset")
+      } else {
+        get("delta_db")
+        if (get("n1") != n1) bad = bad " n1"
+        given = get("phase")
+      }
+      if (get("pilot_spacing") != pilots) bad = bad " pilot_spacing"
+      if (given - angle > 0.0001 || angle - given > 0.0001) bad = bad " angle"
+      if (bad != "") print "figure fields" bad
+    }'
+}
+export -f run_one figure_error
 export build logs
 
 # Plan: each format at the longest window of the width (the Windows settings
 # of a link without phase noise) and at its operating-point window. The
 # constant-phase schedule is turned by an angle below its own step. Its jumps
-# settle for two beats, which is too short for the slip corrector to undo
-# their quarter turns with pilots every 256 symbols, so it runs with pilots
-# every 16 and 64 symbols only. The EVM runs take all three spacings, and
+# settle for two beats, and the slip corrector needs more than that to undo
+# their quarter turns once pilots are further apart than two beats, so the
+# schedule runs with pilots every 16 and 64 symbols and only where they fit in
+# two beats. That leaves no spacing at LANES = 4. The EVM runs take all three
+# spacings, and
 # their carrier stays within 0.7 rad of zero. From near an eighth of a turn
 # stage 1 can start a quarter turn away, and the symbols before the pilots
 # correct it would dominate the EVM. Both angles follow from the seed.
@@ -90,6 +149,7 @@ plan() {
       point=$((points[m] < longest ? points[m] : longest))
       for n1 in $(printf '%s\n' "$longest" "$point" | sort -un); do
         for pilots in 16 64; do
+          [ "$pilots" -le $((2 * lanes)) ] || continue
           for seed in $(seq 1 "$runs"); do
             echo "$v const_phase_noml_${formats[m]} $n1 $pilots $seed" \
               "$(awk -v s="$seed" 'BEGIN { f = s * 0.6180339887; printf "%.5f", (f - int(f)) * 3.14159265358979 / 128 }')"
@@ -108,24 +168,34 @@ plan() {
 }
 
 plan >"$logs/plan.txt"
-xargs -P "$jobs" -n 6 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "$5"' <"$logs/plan.txt" | sort >"$summary"
+xargs -r -P "$jobs" -n 6 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" "$5"' <"$logs/plan.txt" | sort >"$summary"
 
 # Worst constant-phase error and EVM range of each setting
-awk '
-  $6 ~ /^angle=/ && $2 ~ /const_phase/ {
-    key = $1 " " $2 " " $3 " " $4
-    split($7, w, "="); worst = w[2] + 0
-    for (i = 8; i <= NF; i++) if ($i ~ /^misses=/) { split($i, m, "="); misses[key] += m[2] }
-      else if ($i ~ /^symbols=/) { split($i, c, "="); checked[key] += c[2] }
+awk -v counted="$logs/counted.txt" '
+  function field(name,   i) {
+    for (i = 7; i <= NF; i++) if (index($i, name "=") == 1) return substr($i, length(name) + 2) + 0
+    unparsed = 1
+  }
+  $6 !~ /^angle=/ { next }
+  { key = $1 " " $2 " " $3 " " $4; unparsed = 0 }
+  $2 ~ /^const_phase_/ {
+    worst = field("worst_vs_samples_lsb")
+    missed = field("misses")
+    symbols = field("symbols")
+    if (unparsed) next
+    misses[key] += missed
+    checked[key] += symbols
     n[key]++
+    total++
     if (!(key in hi) || worst > hi[key]) { hi[key] = worst; at[key] = $5 " " $6 }
     if (!(key in lo) || worst < lo[key]) lo[key] = worst
     list[key] = list[key] " " worst
   }
-  $6 ~ /^angle=/ && $2 ~ /evm/ {
-    key = $1 " " $2 " " $3 " " $4
-    for (i = 7; i <= NF; i++) if ($i ~ /^delta_db=/) { split($i, d, "="); delta = d[2] + 0 }
+  $2 ~ /^evm_/ {
+    delta = field("delta_db")
+    if (unparsed) next
     n[key]++
+    total++
     if (!(key in hi) || delta > hi[key]) hi[key] = delta
     if (!(key in lo) || delta < lo[key]) { lo[key] = delta; at[key] = $5 " " $6 }
     evm[key] = 1
@@ -141,12 +211,13 @@ awk '
           key, n[key], hi[key], v[int((k + 1) / 2)], lo[key], misses[key], checked[key], at[key]
       }
     }
-  }' "$summary" | sort -k1,1 -k2,2 -k3,3V -k4,4V | tee "$logs/summary.txt"
+    print total + 0 > counted
+  }' "$summary" | sort -k1,1V -k2,2 -k3,3V -k4,4V | tee "$logs/summary.txt"
 
-# Every planned run must have a figure
+# Every planned run must be summarized and none may be invalid
 planned=$(wc -l <"$logs/plan.txt")
-counted=$(grep -c " angle=" "$summary")
+counted=$(cat "$logs/counted.txt" 2>/dev/null)
 invalid=$(grep -c " INVALID " "$summary")
 grep " INVALID " "$summary"
-echo "noml_sweep: $planned planned, $counted counted, $invalid invalid, $((SECONDS - sweep_start)) s"
-test "$counted" -eq "$planned"
+echo "noml_sweep: $planned planned, ${counted:-no} counted, $invalid invalid, $((SECONDS - sweep_start)) s"
+[ "$planned" -gt 0 ] && [ "${counted:-0}" -eq "$planned" ] && [ "$invalid" -eq 0 ]
