@@ -25,7 +25,7 @@ for v in ${variants//,/ }; do
   hier=
   [ "${v%%_*}" != l64 ] || hier=HIER=1
   if ! make -C "$repo/dv/cpr/tb" --no-print-directory -s build VARIANT="$v" BUILD_ROOT="$build/tb" \
-    JOBS="$jobs" $hier; then
+    BUILD_DIR="$build/tb/$v" JOBS="$jobs" $hier; then
     echo "noml_sweep: $v build failed"
     exit 1
   fi
@@ -74,7 +74,7 @@ run_one() {
   other=$(head -1 <<<"$other" | cut -c1-200)
 
   if [ "$status" -ne 0 ] && [ "$status" -ne 1 ]; then
-    reason="killed or timed out"
+    reason="ended with status $status"
   elif [ -n "$other" ]; then
     reason=$other
   elif [ "$figures" -ne 1 ]; then
