@@ -8,6 +8,7 @@ module lth_regs_checker (
     input logic pwrite,
     input logic [2:0] pwdata,
     input logic [3:0] pstrb,
+    input logic [31:0] prdata,
     input logic pready,
     input logic pslverr,
     input logic in_valid,
@@ -84,7 +85,7 @@ module lth_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel & penable);
 
   a_refused_in_reset :
-  assert property (@(posedge clk) !rst_n |-> pslverr == (psel & penable));
+  assert property (@(posedge clk) !rst_n |-> prdata == '0 && pslverr == (psel & penable));
 
   // Commit
   a_mark_on_frame_start :
@@ -130,6 +131,7 @@ bind lth_regs lth_regs_checker u_lth_regs_checker (
     .pwrite              (pwrite),
     .pwdata              (pwdata[2:0]),
     .pstrb               (pstrb),
+    .prdata              (prdata),
     .pready              (pready),
     .pslverr             (pslverr),
     .in_valid            (in_valid),
