@@ -498,6 +498,13 @@ module lth_regs_tb #(
   // that moves the model, so Verilator inlines it once.
   event cycle_done;
 
+  // A falling edge before the first clock edge, so that every flop is reset
+  // whatever start-up value the simulator gives rst_n
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+
   always begin : drive_and_compare
     logic [31:0] want_rdata;
     bit want_error;
