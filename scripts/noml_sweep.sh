@@ -132,11 +132,11 @@ export build logs
 # settle for two beats, and the slip corrector needs more than that to undo
 # their quarter turns once pilots are further apart than two beats, so the
 # schedule runs with pilots every 16 and 64 symbols and only where they fit in
-# two beats. That leaves no spacing at LANES = 4. The EVM runs take all three
-# spacings, and
-# their carrier stays within 0.7 rad of zero. From near an eighth of a turn
-# stage 1 can start a quarter turn away, and the symbols before the pilots
-# correct it would dominate the EVM. Both angles follow from the seed.
+# two beats. That leaves no spacing at LANES = 4. The EVM runs, at LANES = 128
+# only, take spacings of 16, 64 and 256 symbols, and their carrier stays within
+# 0.7 rad of zero. From near an eighth of a turn stage 1 can start a quarter
+# turn away, and the symbols before the pilots correct it would dominate the
+# EVM. Both angles follow from the seed.
 plan() {
   local v lanes longest m point n1 pilots seed
   local points=(17 61 51 221)

@@ -788,10 +788,12 @@ does not reach it. The ratio table at the cap keeps only the rings whose
 points all lie on the diagonals, so the estimate follows the quantization of
 those few points instead of all of them. The error grows as the window holds
 fewer of them. At 128QAM only the rings ``(1, 1)`` and ``(3, 3)`` get more
-than a few LSBs of weight, and they hold one data point in sixteen. The tests send their pilots at
-level ``(3, 3)``, so sparser pilots also widen the miss. A short window with
-sparse pilots can hold none of those points, and then the weighted sum has
-little or no phase to follow and ``out_phase`` can be hundreds of LSB off.
+than a few LSBs of weight, and they hold one data point in sixteen. A pilot
+sent at level ``(3, 3)``, as in the tests, falls on one of those rings, so
+sparser pilots widen the miss of a short window and of 128QAM. A short window
+with sparse pilots can hold none of those points, and then the weighted sum
+has little or no phase to follow and ``out_phase`` can be more than a
+thousand LSB off.
 The arithmetic of stage 1 adds little to that. In a Python model of stage 1
 alone on noiseless 16 to 128QAM at a constant phase, with the windows and
 tables above, ``theta1`` rounded to 14 bits was within 1.2 output LSB of the

@@ -115,11 +115,10 @@ described in `doc/eq/architecture.rst`, and the design review is
 ## Status
 
 The phase recovery is release 1.0 with every feature of the requirements in
-its four shipped builds. This revision changes its stage-1 term (a finer
-polar CORDIC and a first-order corrected table) and the 16QAM weight table of
-the build without the ML stage on links without phase noise, which together
-removed the 538-LSB bias of 16QAM in that build. The flat `LANES = 4`
-synthesis figures below are of the RTL before that change. The phase
+its four shipped builds. The flat `LANES = 4` synthesis figures below are of
+the RTL before the present stage-1 term (a finer polar CORDIC and a
+first-order corrected table) and the present 16QAM weight table of the build
+without the ML stage on links without phase noise. The phase
 recovery's main misses are the 1-LSB constant-phase invariant and the
 zero-linewidth EVM target for 32 and 128QAM in the build without the
 ML stage, and timing of the whole block at full size, which `make synth` now
@@ -159,7 +158,7 @@ be on the path.
 | `make synth-flat` | Flat synthesis and timing of `lth_cpr` at `LANES = 4` in the four builds, jobs in `syn/synth_jobs.txt` (not in CI) |
 | `make synth-lane` | One-lane synthesis and timing of the datapath blocks (not in CI) |
 | `make pnr` | Layout of the units with the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, checked by `scripts/pnr_check.py` (not in CI; see the layout table and the known issues) |
-| `make sweep-noml` | The constant-phase and EVM tests of the build without the ML stage over 16 seeds (`SWEEP_RUNS`) for each window, pilot spacing and width in `SWEEP_VARIANTS` (`scripts/noml_sweep.sh`, not in CI). A run counts only with its one figure line at the planned settings and no failure but the target miss, and any other run fails the sweep |
+| `make sweep-noml` | The constant-phase and EVM tests of the build without the ML stage over 16 seeds (`SWEEP_RUNS`) for each width in `SWEEP_VARIANTS`, window and pilot spacing, with the EVM tests at `LANES = 128` only (`scripts/noml_sweep.sh`, not in CI). A run counts only with its one figure line at the planned settings and no failure but the target miss, and any other run fails the sweep |
 | `make gate` | Flattened ASAP7 netlist of the default build at `LANES = 4`, a check of each flop type's liberty function against the platform's model, the top-level test `mods` on the netlist in Verilator, and a reset check from X in Icarus with the platform's cell models (not in CI; about an hour, most of it synthesis) |
 
 ## Measured results
@@ -503,7 +502,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 
 | Issue | Reason or best figure |
 | --- | --- |
-| The build without the ML stage misses the 1-LSB invariant and the EVM target for 32 and 128QAM | `make sweep-noml` ran `const_phase_noml_*` at `LANES = 128` with 16 seeds for each window and pilot spacing, each run over the test's 78 angles turned by a further fraction of its step, and every output matched the model. With the windows of a link without phase noise (`N1 = 255`) the worst error against the sample phase was 4, 6, 5 and 14 LSB for 16, 32, 64 and 128QAM with a pilot every 16 symbols, and 4, 6, 5 and 24 LSB with one every 64. With the operating points' windows (17, 61, 51 and 221) it was 7, 7, 10 and 15 LSB with pilots every 16, and 554, 14, 370 and 26 LSB with pilots every 64. The table of the cap weights only the rings whose points all lie on the diagonals, and the pilots lie on one of them, so stage 1 follows the rounding of those few points rather than that of the whole window. A window of 17 or 51 symbols with pilots 64 apart can hold few or none of those points, and runs of the reference model traced the largest errors of 64QAM to windows whose weighted sum was zero. The arithmetic of stage 1 is not the limit: a bit-true Python model of stage 1 alone on the same kind of input stayed within 1.2 LSB (0.4 LSB rms) of the same estimator in real arithmetic, and missed the reference as often. Narrower builds have shorter windows and miss by more at their longest window, 128QAM from `LANES = 64` and 32 and 64QAM at `LANES = 16`. The same sweep gave 17 and 42 LSB for 128QAM at `LANES = 64` (`N1 = 127`, pilots every 16 and 64 symbols) and 8, 11 and 45 LSB for 32, 64 and 128QAM at `LANES = 16` (`N1 = 31`, pilots every 16), while 16QAM stayed at 4 LSB. The schedule of the test cannot measure `LANES = 4`, where short runs of the reference model put every format hundreds to thousands of LSB off. In the same sweep `evm_noml_*` ran 16 seeds at each pilot spacing of 16, 64 and 256 symbols, with the carrier within 0.7 rad of zero. 32QAM lost 0.049 to 0.141 dB and 128QAM 0.587 to 1.391 dB against the 0.1 dB target, and 16 and 64QAM stayed within 0.024 and 0.078 dB. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
+| The build without the ML stage misses the 1-LSB invariant and the EVM target for 32 and 128QAM | `make sweep-noml` ran `const_phase_noml_*` at `LANES = 128` with 16 seeds for each window and pilot spacing, each run over the test's 78 angles turned by a further fraction of its step, and every output matched the model. With the windows of a link without phase noise (`N1 = 255`) the worst error against the sample phase was 4, 6, 5 and 14 LSB for 16, 32, 64 and 128QAM with a pilot every 16 symbols, and 4, 6, 5 and 24 LSB with one every 64. With the operating points' windows (17, 61, 51 and 221) it was 7, 7, 10 and 15 LSB with pilots every 16, and 554, 14, 370 and 26 LSB with pilots every 64. The table of the cap gives almost all its weight to the rings whose points all lie on the diagonals, and the pilots lie on one of them, so stage 1 follows the rounding of those few points rather than that of the whole window. A window of 17 or 51 symbols with pilots 64 apart can hold no pilot and no point of a weighted ring, and its weighted sum is then zero. The arithmetic of stage 1 is not the limit. A bit-true Python model of stage 1 alone on the same kind of input stayed within 1.2 LSB (0.4 LSB rms) of the same estimator in real arithmetic, and missed the reference as often. Narrower builds have shorter windows and miss by more. At `LANES = 64` (`N1 = 127`) the sweep gave 6 and 7, 8 and 7, and 17 and 42 LSB for 32, 64 and 128QAM with pilots every 16 and 64 symbols, and at `LANES = 16` (`N1 = 31`, pilots every 16) 8, 11 and 45 LSB. 16QAM stayed at 4 LSB at both widths. With the operating points' windows and pilots every 64, `LANES = 64` reached 1,240 LSB for 16QAM and 1,676 LSB for 64QAM. The schedule of the test cannot measure `LANES = 4`, where short runs of the reference model put every format hundreds to thousands of LSB off. In the same sweep `evm_noml_*` ran 16 seeds at each pilot spacing of 16, 64 and 256 symbols, with the carrier within 0.7 rad of zero. 32QAM lost 0.049 to 0.141 dB against the 0.1 dB target, missing it in 1, 8 and 12 of the 16 runs with pilots every 16, 64 and 256 symbols, and 128QAM lost 0.587 to 1.391 dB, and 16 and 64QAM stayed within 0.024 and 0.078 dB. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/cpr/tests/known_failures.txt` |
 | Four branches count as uncovered | two `if` arms of `lth_cordic_rotate.sv` that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return`. The saturating arm of the statistics counters in `lth_regs_stats.sv` needs a counter at 2**32 - 1, as `CNT_SAT` does. The clamp in `select_copies` of `lth_window_sum.sv` is not taken at any size that the coverage run simulates |
 | Full-size timing is spoiled by unbuffered fan-out (`make synth`) | no tool run holds the block at 128 lanes flat. Each distinct module is mapped with its children as black boxes and timed with their extracted models, so a register that feeds the same input of 256 child models is driven by one small cell. Stage 1, stage 2, the slip corrector and the top miss timing this way (-4,939.9, -3,281.5, -6,215.8 and -2,604.6 ps), for example `weight_cfg_q[4143]` of stage 1 into `in_rshift[2]` of every lane term through one INVx1. A buffering step on each module netlist before timing, such as the flow's `repair_design`, is still missing, so the full-size slack of the units above the leaves is not a timing result yet. Constants and unused outputs are also not optimized across module boundaries, and a model keeps the slews and loads of its own run. The four flat runs at `LANES = 4` (`make synth-flat`) have finished and meet timing |
