@@ -121,7 +121,8 @@ first-order corrected table) and the present 16QAM weight table of the build
 without the ML stage on links without phase noise. The phase
 recovery's main misses are the 1-LSB constant-phase invariant and the
 zero-linewidth EVM target for 32 and 128QAM in the build without the
-ML stage, and timing of the whole block at full size, which `make synth` now
+ML stage, the same EVM target for 128QAM in some runs with a pilot every 256
+symbols, and timing of the whole block at full size, which `make synth` now
 maps module by module but cannot close because module netlists are not
 buffered across module boundaries.
 
@@ -502,6 +503,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 
 | Issue | Reason or best figure |
 | --- | --- |
+| 128QAM misses the zero-linewidth EVM target in some runs with a pilot every 256 symbols | `evm_128qam` in `make test` has a pilot every 64 symbols and passes at -0.033 dB. The same test at `LANES = 128` with `+PILOT_SPACING=256`, 60 seeds and the carrier within 0.7 rad of zero lost 0.001 to 0.133 dB (0.046 dB on average), and 3 of the 60 runs missed the 0.1 dB target. For example `make -C dv/cpr/tb run VARIANT=l128 TEST=evm_128qam SEED=22 PLUSARGS="+PILOT_SPACING=256 +PHASE=-0.2240"` measured -0.133 dB, and the build without the tracker gives the same figures. Six seeds each with pilots every 16 and 64 symbols stayed within 0.039 dB, and 16, 32 and 64QAM passed at every spacing tried. The real-arithmetic receiver's BER follows the RTL's in these runs, so the loss is the algorithm's. The phase estimate wanders in bursts of several degrees when few pilots, which the tests place on a ring that the 128QAM table weights heavily, fall in its windows. The requirements allow pilots up to 256 symbols apart, and no test in `make test` runs that spacing for EVM |
 | The build without the ML stage misses the 1-LSB invariant and the EVM target for 32 and 128QAM | `make sweep-noml` ran `const_phase_noml_*` at `LANES = 128` with 16 seeds for each window and pilot spacing, each run over the test's 78 angles turned by a further fraction of its step, and every output matched the model. With the windows of a link without phase noise (`N1 = 255`) the worst error against the sample phase was 4, 6, 5 and 14 LSB for 16, 32, 64 and 128QAM with a pilot every 16 symbols, and 4, 6, 5 and 24 LSB with one every 64. With the operating points' windows (17, 61, 51 and 221) it was 7, 7, 10 and 15 LSB with pilots every 16, and 554, 14, 370 and 26 LSB with pilots every 64. The table of the cap gives almost all its weight to the rings whose points all lie on the diagonals, and the pilots lie on one of them, so stage 1 follows the rounding of those few points rather than that of the whole window. A window of 17 or 51 symbols with pilots 64 apart can hold no pilot and no point of a weighted ring, and its weighted sum is then zero. The arithmetic of stage 1 is not the limit. A bit-true Python model of stage 1 alone on the same kind of input stayed within 1.2 LSB (0.4 LSB rms) of the same estimator in real arithmetic, and missed the reference as often. Narrower builds have shorter windows and miss by more. At `LANES = 64` (`N1 = 127`) the sweep gave 6 and 7, 8 and 7, and 17 and 42 LSB for 32, 64 and 128QAM with pilots every 16 and 64 symbols, and at `LANES = 16` (`N1 = 31`, pilots every 16) 8, 11 and 45 LSB. 16QAM stayed at 4 LSB at both widths. With the operating points' windows and pilots every 64, `LANES = 64` reached 1,240 LSB for 16QAM and 1,676 LSB for 64QAM. The schedule of the test cannot measure `LANES = 4`, where short runs of the reference model put every format hundreds to thousands of LSB off. In the same sweep `evm_noml_*` ran 16 seeds at each pilot spacing of 16, 64 and 256 symbols, with the carrier within 0.7 rad of zero. 32QAM lost 0.049 to 0.141 dB against the 0.1 dB target, missing it in 1, 8 and 12 of the 16 runs with pilots every 16, 64 and 256 symbols, and 128QAM lost 0.587 to 1.391 dB, and 16 and 64QAM stayed within 0.024 and 0.078 dB. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/cpr/tests/known_failures.txt` |
 | Four branches count as uncovered | two `if` arms of `lth_cordic_rotate.sv` that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return`. The saturating arm of the statistics counters in `lth_regs_stats.sv` needs a counter at 2**32 - 1, as `CNT_SAT` does. The clamp in `select_copies` of `lth_window_sum.sv` is not taken at any size that the coverage run simulates |
