@@ -41,6 +41,7 @@ run_one() {
   local log=$logs/$name.log
   local plusargs="+PILOT_SPACING=$pilots"
   local figure figures status other passed failed target reason
+  local miss="\([0-9]* phases off by more than 1 LSB\|EVM SNR \)"
   case $test in
     const_phase_*) plusargs="$plusargs +N1=$n1 +PHASE_OFFSET=$angle" ;;
     # The EVM test writes its BER file to the working folder by default, where
@@ -57,15 +58,15 @@ run_one() {
   passed=$(grep -c "^TEST $test seed $seed: PASS" "$log")
   failed=$(grep -c "^TEST $test seed $seed: FAIL" "$log")
   target=0
-  if grep -q "^FAIL test=$test seed=$seed beat=- pol=- lane=- field=\([0-9]* phases off by more than 1 LSB\|EVM SNR \)" "$log"; then
+  if grep -q "^FAIL test=$test seed=$seed beat=- pol=- lane=- field=$miss" "$log"; then
     target=1
   fi
 
   # The testbench stops at its first failure with a fatal error and a stop,
   # which are expected only after the target miss
   other=$(grep "FAIL\|%Error\|%Fatal\|%Warning\|Assertion" "$log" \
-    | grep -v "^FAIL $test [0-9]* phases off by more than 1 LSB\|^FAIL $test EVM SNR " \
-    | grep -v "^FAIL test=$test seed=$seed beat=- pol=- lane=- field=\([0-9]* phases off by more than 1 LSB\|EVM SNR \)" \
+    | grep -v "^FAIL $test $miss" \
+    | grep -v "^FAIL test=$test seed=$seed beat=- pol=- lane=- field=$miss" \
     | grep -v "^TEST $test seed $seed: FAIL ")
   if [ "$target" -eq 1 ]; then
     other=$(grep -v "^\[[0-9]*\] %Fatal: [^ ]*lth_tb_top.sv:[0-9]*: Assertion failed in lth_tb_top.report_fail_text: check failed$" <<<"$other" \
@@ -137,6 +138,12 @@ export build logs
 # 0.7 rad of zero. From near an eighth of a turn stage 1 can start a quarter
 # turn away, and the symbols before the pilots correct it would dominate the
 # EVM. Both angles follow from the seed.
+# An angle from LOW to HIGH, a fixed fraction of the way for each seed
+angle_of() {
+  awk -v s="$1" -v m="$2" -v low="$3" -v high="$4" \
+    'BEGIN { f = s * m; printf "%.5f", low + (f - int(f)) * (high - low) }'
+}
+
 plan() {
   local v lanes longest m point n1 pilots seed
   local points=(17 61 51 221)
@@ -152,7 +159,7 @@ plan() {
           [ "$pilots" -le $((2 * lanes)) ] || continue
           for seed in $(seq 1 "$runs"); do
             echo "$v const_phase_noml_${formats[m]} $n1 $pilots $seed" \
-              "$(awk -v s="$seed" 'BEGIN { f = s * 0.6180339887; printf "%.5f", (f - int(f)) * 3.14159265358979 / 128 }')"
+              "$(angle_of "$seed" 0.6180339887 0 0.0245436926)"
           done
         done
       done
@@ -160,7 +167,7 @@ plan() {
       for pilots in 16 64 256; do
         for seed in $(seq 1 "$runs"); do
           echo "$v evm_noml_${formats[m]} $longest $pilots $seed" \
-            "$(awk -v s="$seed" 'BEGIN { f = s * 0.7548776662; printf "%.5f", (2 * (f - int(f)) - 1) * 0.7 }')"
+            "$(angle_of "$seed" 0.7548776662 -0.7 0.7)"
         done
       done
     done
