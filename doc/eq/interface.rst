@@ -439,8 +439,9 @@ Second ``COMMIT`` while one is pending          No effect, the pending commit st
                                                 ``COMMIT`` and ``INIT``, so a write with
                                                 ``COMMIT = 1`` requests the next commit and its
                                                 ``INIT`` travels with that one
-Shadow write while a commit is pending          The commit takes the shadows as they stand in the
-                                                cycle it is taken
+Shadow write while a commit is pending          The commit takes the shadows as they stand at the
+                                                start of the cycle it is taken, so a write in that
+                                                cycle waits for the next commit
 Monitor or counter read in the cycle it changes Returns the previous value
 ``CTRL.CLEAR`` in the cycle a counter counts    The counter reads 0 afterwards
 ``STICKY`` write-one-to-clear with a new event  The new event wins, the bit stays 1

@@ -524,7 +524,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | Known-failure list | only the top-level, full-width and performance suites and the cover bins can be listed, because a line must name a case in `dv/cpr/tests/cases` or `dv/eq/tests/cases`; a failing unit or model test cannot be listed and fails CI |
 | The tracker copy proof has no simulation form | `copies_tracker` compares two trackers side by side; in simulation only the marked preload is asserted |
 | Equalizer tracking at 500 krad/s | `track_ahead_500k` seed 2 at `LANES = 128` measured 18.260 dB on the static reference and 5.498 dB rotating (12.76 dB lost against 0.5 dB allowed), with 2,281 blocks whose fitted mapping changed. With the earlier taps trained from the identity filter it measured 17.289 and 5.098 dB with 2,499 changes, and the analysis below was made then. The SNR falls to 0 dB over about 460 blocks, the mapping swaps and the pattern repeats about every 380 blocks, half a turn of the rotation, so the output does not follow the rotation at that rate. A second attempt ran the test's plant and loaded taps on the model's bit-true path, which equals the RTL on every beat, with other link settings: the phase loop's step (`MU_P` 9 to 12) or stopping the taps changed nothing, and probes of `J` showed it turning at most 0.8e-3 rad a beat against the channel's 1.04e-3 at `MU_J = 19`, the largest step of the operating range, until it stalls and the radius-directed decisions slide into the swapped mapping. With the constant-modulus table and `MU_H = 12` the output followed with no swap but lost 2.1 dB (the best figure), and that setting lost 0.31 dB on `track_behind_50k`, over its 0.3 dB. Listed in `dv/eq/tests/known_failures.txt` |
-| Equalizer narrowed filter on 64QAM | `narrow_64qam` loses 1.43 dB against the static target of 1.0 dB after `NTAPS` goes from 33 to 17 on a converged filter, and the real-arithmetic path loses the same (1.429 dB). Before the cut 0.3% of the energy of `h_xx` and `h_yy` and 0.7% of `h_xy` and `h_yx` lies outside the 17 centre taps, which costs 1.54 dB at once, and the taps recover only slowly (1.54, 1.45, 1.38 and 1.37 dB by quarter of the 128-block window). The taps recover slowly after the cut. The loss of a fully adapted 17-tap filter has not been measured, so whether the tap count alone would meet the target is open. The first attempt measured 1.38 dB with a shorter schedule. Listed in `dv/eq/tests/known_failures.txt` |
+| Equalizer narrowed filter on 64QAM | `narrow_64qam` loses 1.43 dB against the static target of 1.0 dB after `NTAPS` goes from 33 to 17 on a converged filter, and the real-arithmetic path loses the same (1.429 dB). Before the cut 0.3% of the energy of `h_xx` and `h_yy` and 0.7% of `h_xy` and `h_yx` lies outside the 17 centre taps, which costs 1.54 dB at once, and the taps recover only slowly (1.54, 1.45, 1.38 and 1.37 dB by quarter of the 128-block window). The loss of a fully adapted 17-tap filter has not been measured, so whether the tap count alone would meet the target is open. The first attempt measured 1.38 dB with a shorter schedule. Listed in `dv/eq/tests/known_failures.txt` |
 | The equalizer runs one bit-true top-level test at `LANES = 128` | Verilator turns the fully parallel 512-point transforms into about 410 MB of C++, and the build compiles each generated file on its own (`--output-groups 0`): 1,315 CPU seconds and 2.2 GB at peak, about 20 minutes of wall time on a loaded machine. The binary runs about 140 beats a CPU second with the model in lockstep, so `make test` runs `short` (628 beats) and the three tracking rows at that size. Only those runs simulate a size at which the gradient samples start inside the previous beat's half of the block (`LANES = 32` on) |
 | Equalizer synthesis: tap engine and top (`make synth-eq`) | the tap engine's correlation accumulators (`lth_eq_adapt_acc`, job `adapt_8`, 1,235,270 cells at `LANES = 8`) miss 480 MHz by 441.1 ps with the default mapping (total negative slack 3.9 us). The worst path starts at the `in_smp_s2` port with its 20% input budget, passes nine buffers that abc put on the samples' fan-out to the products, and ends in `corr_s3`. No RTL fix has been tried yet; registering the samples in the engine with duplicated flops is the first candidate. The speed remap and the timing of the rest of the job did not finish at this stop: the module's timing run alone took over 45 CPU minutes and 6.3 GB, most of it in the fan-out buffering loop and the timing model. The top at `LANES = 8` (`eq_8`) mapped all 73 distinct modules but had not finished its module-by-module timing, for the same reason. Its first run, in an earlier revision, was stopped in abc |
 | Equalizer proofs by argument | the commit proof follows one polarization's copy and covers the other by the argument that both copies are the same code fed the same commit (`doc/eq/formal.rst`), not by asserts on each. The transform proof is of the 8-point inverse at `LANES = 4`; the forward transform is never 8 points (it has `4 * LANES` points, at least 16) and has no proof of its own |
