@@ -89,15 +89,15 @@ module lth_eq_tracker_loop_checker
   assign push_slot = SLOT_W'(pushed);
   assign pop_slot  = SLOT_W'(popped - PRELOAD);
 
-  always_ff @(posedge clk) begin
+  // rst_n is in the sensitivity list so that no flop reads it as synchronous
+  // data (SYNCASYNCNET). Steps are held through reset and a push in reset is dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
     if (rst_n && queue_push) begin
       steps[push_slot] <= step_push;
     end
   end
 
   assign expected_step = (popped < PRELOAD) ? '0 : steps[pop_slot];
-
-  /* verilator lint_off SYNCASYNCNET */  // disable iff samples the asynchronous reset
 
   // A pop reads only steps written in earlier cycles
   a_queue_not_empty :
@@ -128,8 +128,6 @@ module lth_eq_tracker_loop_checker
   assert property (@(posedge clk) disable iff (in_reset) !$isunknown(
       {j_reg, loop_regs_j, loop_lane_j_s0}
   ));
-
-  /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
