@@ -3,13 +3,12 @@ Design review
 
 The first rows are faults found in the plan before design work, each shown by
 a concrete case worked through the plan against the requirements. A second
-reading of the plan added three more cases (S1 to S3), and a later change of the lock
-detector added S4. A reading of the RTL against the specification before
-release added D1 and D2, and faults found after release added D3 and D4. The
-table keeps each failing case,
-its severity, the fix, and the test or run that covers it. A row whose check
-does not exist yet, or does not pass, says so and is in the known-issues list
-of the README.
+reading of the plan added three more cases (S1 to S3), and a later change of
+the lock detector added S4. A reading of the RTL against the specification
+before release added D1 and D2, and faults found after release added D3 and
+D4. The table keeps each failing case, its severity, the fix, and the test or
+run that covers it. A row whose check does not exist yet, or does not pass,
+says so and is in the known-issues list of the README.
 
 Tests named ``top:<name>`` are top-level tests in ``dv/cpr/tb`` and
 ``perf:<name>`` are the target measurements beside them, all run by
@@ -49,17 +48,19 @@ formal document.
        which is 54 cycles with continuous input.
      - ``make synth-flat`` job ``cpr_default_4`` (``lth_cpr`` at ``LANES = 4``
        with its units kept, 480 MHz on ASAP7, slow corner) meets timing with
-       a worst slack of +303.3 ps, on the RTL before the slip corrector took
-       its NCO ramp a cycle early. The slip corrector alone (job ``slip_4``)
-       meets timing with +228.4 ps after that change. The thirteen
-       ``make pnr`` layouts of the README, among them the paired-CORDIC lane
-       and the window sum at 8 lanes, have positive setup and hold slack at
-       both corners. The flat
-       jobs of the three reduced builds meet timing as well. ``make synth``
-       maps the full size module by module, and every leaf module meets
-       timing there, but stage 1, stage 2, the slip corrector and the top
-       are spoiled by unbuffered fan-out across module boundaries, so timing of the whole
-       block at 480 MHz is listed in the known issues.
+       a worst slack of +303.3 ps. It ran on older RTL, before the slip
+       corrector's early NCO ramp, the tracker's shared lock sum, the stage-2
+       bank reset and the present stage-1 term. The flat jobs of the three
+       reduced builds, which also predate the present stage-1 term, meet
+       timing as well. The thirteen ``make pnr`` layouts of the README are
+       of the present RTL, among them the paired-CORDIC lane, the window sum
+       at 8 lanes and the slip corrector with its early ramp at
+       ``LANES = 4``, and have positive setup and hold slack at both corners.
+       ``make synth`` maps the full size module by module, and every leaf
+       module meets timing there, but stage 1, stage 2, the slip corrector
+       and the top are spoiled by unbuffered fan-out across module
+       boundaries, so timing of the whole block at 480 MHz is listed in the
+       known issues.
    * - R3
      - Stage 2 and the output used the live NCO phase instead of the beat's
        own. With W of 10 LSB a symbol, x1 was 22.5 degrees off and 16QAM
@@ -138,9 +139,9 @@ formal document.
      - Window select and subtract in one cycle, joint sum and normalization
        in their own.
      - ``make pnr`` layout ``window_sum`` (8 lanes) with +682.9 ps of setup
-       slack at the slow corner after routing, and ``make synth-lane``
-       (window sum, 128 lanes, measured before the CORDICs shared their
-       stage registers). ``make synth`` maps the 128-lane window sums of
+       slack at the slow corner after routing, and ``make synth-lane``,
+       which times one component of the stage-2 window sum at 128 lanes
+       with +267.6 ps. ``make synth`` maps the 128-lane window sums of
        both stages on their own, at 339,165 and 313,240 cells with +242.7
        and +236.2 ps.
    * - R11
@@ -150,16 +151,27 @@ formal document.
      - Slicer thresholds scaled by the gain at configuration time, and x2
        multiplied by the constant inverse gain before the output.
      - ``top:extremes`` (saturated symbols, bit-true), and
-       ``perf:evm_16qam``, ``_32qam``, ``_64qam`` and ``_128qam`` pass.
+       ``perf:evm_16qam``, ``_32qam``, ``_64qam`` and ``_128qam`` pass with
+       a pilot every 64 symbols. With one every 256 symbols 128QAM misses
+       the EVM target in some runs outside ``make test``, which the README
+       lists as a known issue of the algorithm.
    * - R12
-     - The build without the ML stage cannot meet the one-LSB invariant. With
-       a 17-symbol window the middle-ring terms of 16QAM move theta1 by
-       about 20 LSB.
+     - The build without the ML stage takes its phase from stage 1 alone
+       and misses the one-LSB invariant in every format. The table of the
+       cap gives almost all its weight to the rings whose points all lie on
+       the diagonals, and the pilots lie on one of them, so theta1 follows
+       the rounding of those few points rather than that of the whole
+       window. A short window with sparse pilots can hold none of them.
      - medium
-     - That build is measured against the same invariant, and a miss is
-       listed with its figure.
-     - ``perf:const_phase_noml_16qam`` and the other three modulations. All
-       four miss and are known issues, with their figures in the README.
+     - No RTL change, because the arithmetic of stage 1 is not the limit.
+       The build is held to the same reference as the others, and its
+       misses are listed.
+     - ``perf:const_phase_noml_16qam``, ``_32qam``, ``_64qam`` and
+       ``_128qam`` miss and are listed in
+       ``dv/cpr/tests/known_failures.txt``. ``make sweep-noml`` runs them
+       over seeds, windows and pilot spacings, and its figures are in the
+       README's Known issues, in the row "The build without the ML stage
+       misses the 1-LSB invariant and the EVM target for 32 and 128QAM".
    * - S1
      - Stage 2 summed ``conj(d) * x1`` with each term in its own stage-1
        frame, so the output phase carried ``theta1(n) - mean(theta1)``.
@@ -180,7 +192,9 @@ formal document.
        request bit (``CTRL.PRELOAD``). Every other commit leaves W, the
        integrator and the NCO phase alone.
      - ``tracker`` unit test ``preload`` (a later commit without the request
-       keeps W, bit-exact against the reference loop) and ``top:trk_lock50``.
+       keeps W, bit-exact against the reference loop) and ``top:commit``,
+       whose random commits carry ``CTRL.PRELOAD`` in some cases and not in
+       others, bit-true against the model.
    * - S3
      - After a reset in mid-frame, pilots were compared against the wrong
        sequence entries, giving false corrections and counts until the next
@@ -250,10 +264,11 @@ formal document.
      - An access phase in reset ends with ``pslverr = 1``
        (``pslverr = access & (~rst_n | error)``), as the interface
        specification's section Reset states. The register checker's
-       ``a_refused_in_reset`` asserts it in every reset cycle.
-     - ``top:reset_apb`` at ``LANES = 16`` and 4, and the ``regs`` unit
-       cases ``reset_access`` and ``reset_mid_traffic``. All three fail on
-       the RTL before the fix.
+       ``a_refused_in_reset`` asserts it, and ``prdata = 0``, in every reset
+       cycle.
+     - ``top:reset_apb`` at ``LANES = 16`` and in the ``LANES = 4`` build
+       without the ML stage, and the ``regs`` unit cases ``reset_access``
+       and ``reset_mid_traffic``. All three fail on the RTL before the fix.
    * - D4
      - Every SDC gave inputs and outputs alike a minimum delay of +0.05 T
        (104 ps). An output's hold requirement was then -104 ps, while the
