@@ -784,8 +784,8 @@ The 16QAM constant-phase test loads the A4 table of its operating point
 stage 16QAM loads the table of the cap too.
 
 A build without the ML stage is held to the same reference, and stage 1 alone
-does not reach it. The ratio table at the cap keeps only the rings whose
-points all lie on the diagonals, so the estimate follows the quantization of
+does not reach it. The ratio table at the cap gives almost all its weight
+to the rings whose points all lie on the diagonals, so the estimate follows the quantization of
 those few points instead of all of them. The error grows as the window holds
 fewer of them. At 128QAM only the rings ``(1, 1)`` and ``(3, 3)`` get more
 than a few LSBs of weight, and they hold one data point in sixteen. A pilot
