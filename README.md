@@ -510,6 +510,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/cpr/tests/known_failures.txt` |
 | Four branches count as uncovered | two `if` arms of `lth_cordic_rotate.sv` that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return`. The saturating arm of the statistics counters in `lth_regs_stats.sv` needs a counter at 2**32 - 1, as `CNT_SAT` does. The clamp in `select_copies` of `lth_window_sum.sv` is not taken at any size that the coverage run simulates |
 | Full-size timing is spoiled by unbuffered fan-out (`make synth`) | no tool run holds the block at 128 lanes flat. Each distinct module is mapped with its children as black boxes and timed with their extracted models, so a register that feeds the same input of 256 child models is driven by one small cell. Stage 1, stage 2, the slip corrector and the top miss timing this way (-4,939.9, -3,281.5, -6,215.8 and -2,604.6 ps), for example `weight_cfg_q[4143]` of stage 1 into `in_rshift[2]` of every lane term through one INVx1. A buffering step on each module netlist before timing, such as the flow's `repair_design`, is still missing, so the full-size slack of the units above the leaves is not a timing result yet. Constants and unused outputs are also not optimized across module boundaries, and a model keeps the slews and loads of its own run. The four flat runs at `LANES = 4` (`make synth-flat`) have finished and meet timing |
+| Synthesis is timed for setup only (`make synth`, `make synth-flat`, `make synth-lane`, `make synth-eq`) | the synthesis netlists have no clock tree and no hold buffers, so their timing runs report the slow corner's setup paths only. Hold at both corners is known only from the layouts of `make pnr`, where the flow repairs hold after clock tree synthesis. No equalizer layout has finished, so the equalizer has no hold figure |
 | Synthesis slack varies between runs of the same RTL (`make synth-flat`) | the slip corrector's stage-46 phase sum measured -209.1 ps and +186.3 ps in two runs of the old RTL. With `base + lane * W` registered from the cycle-44 NCO words it measured +390.1 ps in one run of the slip corrector alone at `LANES = 4` (a job no longer in `syn/synth_jobs.txt`), and +448.7 ps inside `cpr_default_4` on the old RTL, so one run per change is thin evidence |
 | Layouts need the machine nearly to themselves (`make pnr`) | every unit is laid out at reduced size or as one lane, not whole at `LANES = 128`. The slip corrector's detailed route peaked at 13.7 GB, so it was held for five minutes while the CI run beside it elaborated the equalizer at `LANES = 128` (14 GB), and its whole flow took 105.6 minutes with that pause. An earlier detailed route of `nco_rotate` was killed by the kernel for memory (5.4 GB) while CI, the gate run and two other routes were running, and passed when run again. The slip corrector's WC setup margin is 37.9 ps, the smallest of the 13 |
 | Unit boundaries are not closed for setup (`make pnr`) | a unit's inputs are assumed valid 0.2 T after the edge, but a neighbour's outputs are held only to be valid 0.2 T before the next edge, that is 0.8 T after it. The two maximum delays add up to 0.4 T rather than T, so the layouts show setup across a boundary only where one side's path is short, as at an output taken straight from a flop. The flat synthesis runs at `LANES = 4` (`make synth-flat`) time the boundary paths of the phase recovery before placement and meet timing, but no layout does |
