@@ -62,7 +62,8 @@
 
   covergroup lth_cover_apb_error with function sample (int kind);
     kind_cp: coverpoint kind {bins misaligned = {0}; bins partial_strobe = {1};
-                              bins read_only = {2}; bins illegal_value = {3}; bins unmapped = {4};}
+                              bins read_only = {2}; bins illegal_value = {3}; bins unmapped = {4};
+                              bins in_reset = {5};}
   endgroup
 
   lth_cover_config cover_config = new;
@@ -144,6 +145,9 @@
       cover_symbol_index = 0;
       cover_last_pilot = -1;
       cover_phase_valid = 0;
+
+      // access phases refused in reset
+      if (psel && penable && pready && pslverr) cover_apb_error.sample(5);
     end else begin
       // gaps between accepted beats
       if (in_valid) begin

@@ -15,6 +15,7 @@ module lth_eq_tb_cover #(
     input logic [31:0] pwdata,
     input logic [3:0] pstrb,
     input logic [31:0] prdata,
+    input logic pready,
     input logic pslverr,
     input logic irq
 );
@@ -82,7 +83,9 @@ module lth_eq_tb_cover #(
     ERROR_TAP_INDEX,
     ERROR_TAP_WRITE_WORKING,
     ERROR_UNMAPPED_READ,
-    ERROR_UNMAPPED_WRITE
+    ERROR_UNMAPPED_WRITE,
+    ERROR_IN_RESET_READ,
+    ERROR_IN_RESET_WRITE
   } error_kind_e;
 
   typedef enum int {
@@ -153,6 +156,7 @@ module lth_eq_tb_cover #(
       bins period_below_u = {ERROR_PERIOD_BELOW_U}; bins tap_index = {ERROR_TAP_INDEX};
       bins tap_write_working = {ERROR_TAP_WRITE_WORKING};
       bins unmapped_read = {ERROR_UNMAPPED_READ}; bins unmapped_write = {ERROR_UNMAPPED_WRITE};
+      bins in_reset_read = {ERROR_IN_RESET_READ}; bins in_reset_write = {ERROR_IN_RESET_WRITE};
     }
   endgroup
 
@@ -398,6 +402,10 @@ module lth_eq_tb_cover #(
       end
       in_reset = 1;
       state_reset();
+
+      // access phases refused in reset
+      if (psel && penable && pready && pslverr)
+        cover_apb_error.sample(pwrite ? ERROR_IN_RESET_WRITE : ERROR_IN_RESET_READ);
     end else begin
       released = in_reset;
       in_reset = 0;

@@ -105,6 +105,7 @@ module lth_eq_tb_top #(
       .pwdata(pwdata),
       .pstrb(pstrb),
       .prdata(prdata),
+      .pready(pready),
       .pslverr(pslverr),
       .irq(irq)
   );
