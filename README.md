@@ -532,7 +532,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | Equalizer synthesis: tap engine and top (`make synth-eq`) | the tap engine's correlation accumulators (`lth_eq_adapt_acc`, job `adapt_8`, 1,235,270 cells at `LANES = 8`) miss 480 MHz by 441.1 ps with the default mapping (total negative slack 3.9 us). The worst path starts at the `in_smp_s2` port with its 20% input budget, passes nine buffers that abc put on the samples' fan-out to the products, and ends in `corr_s3`. No RTL fix has been tried yet; registering the samples in the engine with duplicated flops is the first candidate. The speed remap and the timing of the rest of the job did not finish at this stop: the module's timing run alone took over 45 CPU minutes and 6.3 GB, most of it in the fan-out buffering loop and the timing model. The top at `LANES = 8` (`eq_8`) mapped all 73 distinct modules but had not finished its module-by-module timing, for the same reason. Its first run, in an earlier revision, was stopped in abc |
 | Equalizer proofs by argument | the commit proof follows one polarization's copy and covers the other by the argument that both copies are the same code fed the same commit (`doc/eq/formal.rst`), not by asserts on each. The transform proof is of the 8-point inverse at `LANES = 4`; the forward transform is never 8 points (it has `4 * LANES` points, at least 16) and has no proof of its own |
 | Equalizer filter fan-out at 128 lanes is not timed | the job `filter_bin_128` times one bin pair. At 128 lanes the filter's registered tap writes drive all 256 bin pairs, and no job times `lth_eq_filter` at that size |
-| Equalizer layout of one filter bin pair (`make pnr-eq_filter_bin`) | not finished after two attempts, and not run again in this revision. The second attempt, on the bin pair with registered bins that this revision has again, gave 87,950 cells (10,562 um2), a WC setup slack of +24.5 ps after clock tree synthesis and -1.41 ps after global routing (from `bins_q[22]` to `product_re_q[308]`). Its detailed route reached 15.2 GB at 30% of the first iteration and was stopped to leave memory for CI. The first attempt, on the earlier RTL, measured -2.95 ps after global routing and was stopped in detailed routing when the machine ran out of memory |
+| Equalizer layout of one filter bin pair (`make pnr-eq_filter_bin`) | not finished after three attempts. The third, on this revision's RTL with 4 cores, gave 86,576 cells (10,400 um2), a WC setup slack of +4.55 ps after clock tree synthesis and -8.93 ps after global routing (from `bins_q[23]` to `product_re_q[155]`), and its detailed route had reached 17.4 GB at 50% of the first iteration, growing by about 1.8 GB every 10%, when it was stopped 78 minutes into the flow, because the machine has 23 GB. The second attempt, on the bin pair with registered bins that this revision has again, gave 87,950 cells (10,562 um2), a WC setup slack of +24.5 ps after clock tree synthesis and -1.41 ps after global routing (from `bins_q[22]` to `product_re_q[308]`). Its detailed route reached 15.2 GB at 30% of the first iteration and was stopped to leave memory for CI. The first attempt, on the earlier RTL, measured -2.95 ps after global routing and was stopped in detailed routing when the machine ran out of memory |
 | Equalizer relative phase is a noisy figure | the 128-block rms wanders with the window: blocks are correlated (about 0.7 at 16 blocks apart), and a model probe over 512 blocks gave 0.0122 rad for the first attempt's schedule where the test's window gave 0.0117. The settling stage of the static schedule brought every case under 0.01 rad, with the least margin on `static_16qam` seed 1 (0.0082 rad). Two channels per modulation is a thin sample |
 | Equalizer default gaps are short | every top-level test runs with gaps after 3% of its beats, 1 to 3 cycles each, unless it sets its own; long gaps come only from `gaps`, `identity`, `commits` and `short`. The acquisition tests commit while beats flow, so the beat that takes a commit, and with it the last digit of some figures, depends on the gap pattern |
 | One function arm of the equalizer that ends in `return` | the error clamp of `lth_eq_tracker_lane.sv` still returns early, and Verilator does not count such arms. It cannot act (see `dv/eq/coverage/exclusions.txt`) and is excluded with that reason |
