@@ -32,7 +32,7 @@ class lth_perf_tests extends lth_tests;
   string figure_tag;
 
   // Test names
-  string kinds[3] = '{"ber_", "evm_", "const_phase_"};
+  string kinds[4] = '{"ber_", "evm_", "const_phase_", "const_phase_zero_lw_"};
   int slip_spacings[3] = '{16, 64, 256};
 
   // Operating point of the modulation under test
@@ -514,8 +514,12 @@ class lth_perf_tests extends lth_tests;
 
   //--------------------------------------------------------------------------
   // Target 5: constant phase, noiseless
-  task automatic test_const_phase(int modulation);
+  // With zero_lw set the windows are those of a link without phase noise,
+  // otherwise those of the operating point.
+  task automatic test_const_phase(int modulation, bit zero_lw);
     cfg_t c;
+    int n1;
+    int n2;
     real jumps[6] = '{0.61, -0.57, 0.93, -0.88, 0.5, -0.99};
     real angles[$];
     int holds[$];
@@ -523,6 +527,7 @@ class lth_perf_tests extends lth_tests;
     real step;
     int half;
     int reach;
+    int settle_beats;
     int beat;
     int worst_lsb;
     real worst_ref;
@@ -534,18 +539,22 @@ class lth_perf_tests extends lth_tests;
     int pilot_spacing;
     real offset;
 
-    // Sweeps outside the case list can change the window, the pilot spacing
+    // Sweeps outside the case list can change the windows, the pilot spacing
     // and the angle of the whole schedule
     operating_point(modulation);
-    void'($value$plusargs("N1=%d", point_n1));
+    n1 = point_n1;
+    if (zero_lw && (modulation != 0 || !HAS_ML)) n1 = NMAX1;
+    void'($value$plusargs("N1=%d", n1));
+    n2 = zero_lw ? NMAX2 : min_int(n1, 63);
+    void'($value$plusargs("N2=%d", n2));
     pilot_spacing = 16;
     void'($value$plusargs("PILOT_SPACING=%d", pilot_spacing));
     offset = 0.0;
     void'($value$plusargs("PHASE_OFFSET=%f", offset));
 
     // The A4 table of 16QAM stays the one of the link SNR
-    c = cfg_point(modulation, min_int(point_n1, 63),
-                  (modulation == 0 && HAS_ML) ? point_snr_db : 1000.0, 1'b0);
+    c = cfg_point(modulation, n2, (modulation == 0 && HAS_ML) ? point_snr_db : 1000.0, 1'b0);
+    c.n1 = n1;
     bring_up(c, pilot_spacing, 1000.0, 0.0);
 
     // The reference sums over the estimate's own window, but an output also
@@ -554,11 +563,21 @@ class lth_perf_tests extends lth_tests;
     half = HAS_ML ? (c.n2 - 1) / 2 : (c.n1 - 1) / 2;
     reach = HAS_ML ? half + (c.n1 - 1) / 2 : half;
 
+    // A jump can leave the output whole quarter turns off until VOTE pilots
+    // have outvoted it. With pilots sparser than every 64 symbols we let the
+    // jumps settle for VOTE + 1 pilot periods, because two beats may hold only
+    // one pilot.
+    settle_beats = 2;
+    if (pilot_spacing > 64) begin
+      settle_beats = ((c.vote + 1) * pilot_spacing + LANES - 1) / LANES;
+      if (settle_beats < 2) settle_beats = 2;
+    end
+
     // A slow sweep over a quarter turn and past both ends, then jumps
     step = PI / 128.0;
     angles.push_back(offset - PI / 4.0 - 4.0 * step);
-    holds.push_back(5);
-    settles.push_back(2 * LANES);
+    holds.push_back(settle_beats + 3);
+    settles.push_back(settle_beats * LANES);
     for (int a = -3; a < 68; a++) begin
       angles.push_back(offset - PI / 4.0 + real'(a) * step);
       holds.push_back(3);
@@ -566,8 +585,8 @@ class lth_perf_tests extends lth_tests;
     end
     foreach (jumps[j]) begin
       angles.push_back(offset + PI * jumps[j]);
-      holds.push_back(5);
-      settles.push_back(2 * LANES);
+      holds.push_back(settle_beats + 3);
+      settles.push_back(settle_beats * LANES);
     end
 
     start_watch();
@@ -650,10 +669,11 @@ class lth_perf_tests extends lth_tests;
     figure($sformatf({"worst_vs_samples_lsb=%0d (%0.2f) misses=%0d worst_vs_applied_lsb=%0.2f ",
                       "rms_vs_applied_lsb=%0.2f ",
                       "symbols=%0d angles=%0d window=%0d reach=%0d ml=%0d pilot_spacing=%0d ",
-                      "offset=%0.4f"},
+                      "offset=%0.4f n1=%0d n2=%0d"},
                      worst_lsb, worst_ref, misses, worst_applied,
                      $sqrt(sum_applied / real'((checked > 0) ? checked : 1)), checked,
-                     angles.size(), 2 * half + 1, reach, HAS_ML, pilot_spacing, offset));
+                     angles.size(), 2 * half + 1, reach, HAS_ML, pilot_spacing, offset, c.n1,
+                     c.n2));
     if (checked == 0) miss("no symbols checked");
     if (misses > 0) miss($sformatf("%0d phases off by more than 1 LSB, first at %s", misses,
                                    first_miss));
@@ -713,7 +733,8 @@ class lth_perf_tests extends lth_tests;
 
     if (kind == "ber_") test_ber(modulation, 512);
     else if (kind == "evm_") test_evm(modulation, (modulation == 0 || modulation == 2) ? 2048 : 512);
-    else if (kind == "const_phase_") test_const_phase(modulation);
+    else if (kind == "const_phase_") test_const_phase(modulation, 1'b0);
+    else if (kind == "const_phase_zero_lw_") test_const_phase(modulation, 1'b1);
     else test_slips(pilot_spacing, 200);
   endtask
 
