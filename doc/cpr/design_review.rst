@@ -79,8 +79,10 @@ formal document.
        CORDIC on a 17-bit normalized vector, A24 angle constants, a single
        rounding. The reference is the phase the quantized samples carry.
      - ``perf:const_phase_16qam``, ``_32qam``, ``_64qam`` and ``_128qam``
-       pass (worst 1 LSB against the sample phase) with the weight tables of
-       the Link settings of the specification.
+       at the operating points' windows and ``perf:const_phase_zero_lw_*``
+       at the windows of a link without phase noise pass (worst 1 LSB
+       against the sample phase) with the weight tables of the Link
+       settings of the specification.
    * - R5
      - Every pilot of a beat was compared against the correction at beat
        entry. One quarter-turn step at lane 5 with pilots every 16 symbols
@@ -167,7 +169,9 @@ formal document.
        The build is held to the same reference as the others, and its
        misses are listed.
      - ``perf:const_phase_noml_16qam``, ``_32qam``, ``_64qam`` and
-       ``_128qam`` miss and are listed in
+       ``_128qam`` at the operating points' windows, and
+       ``perf:const_phase_zero_lw_noml_*`` at the windows of a link without
+       phase noise, miss and are listed in
        ``dv/cpr/tests/known_failures.txt``. ``make sweep-noml`` runs them
        over seeds, windows and pilot spacings, and its figures are in the
        README's Known issues, in the row "The build without the ML stage

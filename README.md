@@ -214,7 +214,9 @@ Targets of the requirements, default build at `LANES = 128`, measured by the
 | Zero-linewidth BER against erfc theory (99.9% interval) | `erfc_16qam`, `erfc_64qam` | 155 errors (115 to 197) in 2,062,368 bits, 262 errors (177 to 276) in 3,093,552 bits | pass |
 | 95% of 200 quarter-turn slips corrected within four pilot periods, one count each | `slips_16`, `slips_64`, `slips_256` | 100%, worst 31, 127, 510 symbols | pass |
 | Noiseless constant phase within 1 LSB of the sample phase | `const_phase_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 1 LSB; against the applied angle worst 4, 3, 3, 1 LSB | pass |
+| same, windows of a link without phase noise | `const_phase_zero_lw_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 1 LSB; against the applied angle worst 3.0, 3.0, 2.9, 1.0 LSB | pass |
 | same, build without the ML stage | `const_phase_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 7, 6, 9, 11 LSB | miss |
+| same, build without the ML stage, windows of a link without phase noise | `const_phase_zero_lw_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 3, 5, 4, 11 LSB | miss |
 
 The requirements ask for 128 lanes, and the targets hold and are measured at
 that width only. A narrower build has windows of at most `2 * LANES - 1`
@@ -243,6 +245,8 @@ square formats are measured:
 | 95% of 200 slips corrected within four pilot periods | no cross, no tracker, no ML | `slips_nocross_*`, `slips_notrk_*`, `slips_noml_*` | 100% in each, worst 31, 127 and 510 or 511 symbols | pass |
 | Noiseless constant phase within 1 LSB of the sample phase | no cross | `const_phase_nocross_16qam`, `_64qam` | worst 1 LSB | pass |
 | same | no tracker | `const_phase_notrk_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 1 LSB | pass |
+| same, windows of a link without phase noise | no cross | `const_phase_zero_lw_nocross_16qam`, `_64qam` | worst 1 LSB | pass |
+| same, windows of a link without phase noise | no tracker | `const_phase_zero_lw_notrk_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 1 LSB | pass |
 
 A campaign of the `soak` test outside CI ran seeds 1 to 150 on each of the
 four `l16` and `l4` builds (600 runs, 6.36 million beats, 33,493 commits, 632
@@ -260,7 +264,9 @@ The EVM and erfc tests use N1 = 255 and N2 = 63 for 32, 64 and 128QAM, the
 longest windows, as the Link settings of the specification give them for a
 link without phase noise. 16QAM keeps N1 = 17 there, and the build without the
 ML stage takes N1 = 255 for it too. The constant-phase tests use the operating
-point's N1 (17, 61, 51 and 221) with N2 = min(N1, 63).
+point's N1 (17, 61, 51 and 221) with N2 = min(N1, 63), and the
+`const_phase_zero_lw_*` tests the windows of a link without phase noise
+(N1 = 255 and N2 = 63, with N1 = 17 for 16QAM when the ML stage is built).
 
 One-lane timing on ASAP7, slow corner, 480 MHz (2,083 ps), synthesis netlist
 without placement (`make synth-lane`, run on this revision's RTL except the
@@ -506,7 +512,8 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | Issue | Reason or best figure |
 | --- | --- |
 | 128QAM misses the zero-linewidth EVM target in some runs with a pilot every 256 symbols | `evm_128qam` in `make test` has a pilot every 64 symbols and passes at -0.033 dB. The same test at `LANES = 128` with `+PILOT_SPACING=256`, 60 seeds and the carrier within 0.7 rad of zero lost 0.001 to 0.133 dB (0.046 dB on average), and 3 of the 60 runs missed the 0.1 dB target. For example `make -C dv/cpr/tb run VARIANT=l128 TEST=evm_128qam SEED=22 PLUSARGS="+PILOT_SPACING=256 +PHASE=-0.2240"` measured -0.133 dB, and the build without the tracker gives the same figures. Six seeds each with pilots every 16 and 64 symbols stayed within 0.039 dB, and 16, 32 and 64QAM passed at every spacing tried. The real-arithmetic receiver's BER follows the RTL's in these runs, so the loss is the algorithm's. The phase estimate wanders in bursts of several degrees when few pilots, which the tests place on a ring that the 128QAM table weights heavily, fall in its windows. The requirements allow pilots up to 256 symbols apart, and no test in `make test` runs that spacing for EVM |
-| The build without the ML stage misses the 1-LSB invariant and the EVM target for 32 and 128QAM | `make sweep-noml` ran `const_phase_noml_*` at `LANES = 128` with 16 seeds for each window and pilot spacing, each run over the test's 78 angles turned by a further fraction of its step, and every output matched the model. With the windows of a link without phase noise (`N1 = 255`) the worst error against the sample phase was 4, 6, 5 and 14 LSB for 16, 32, 64 and 128QAM with a pilot every 16 symbols, and 4, 6, 5 and 24 LSB with one every 64. With the operating points' windows (17, 61, 51 and 221) it was 7, 7, 10 and 15 LSB with pilots every 16, and 554, 14, 370 and 26 LSB with pilots every 64. The table of the cap gives almost all its weight to the rings whose points all lie on the diagonals, and the pilots lie on one of them, so stage 1 follows the rounding of those few points rather than that of the whole window. A window of 17 or 51 symbols with pilots 64 apart can hold no pilot and no point of a weighted ring, and its weighted sum is then zero. The arithmetic of stage 1 is not the limit. A bit-true Python model of stage 1 alone on the same kind of input stayed within 1.2 LSB (0.4 LSB rms) of the same estimator in real arithmetic, and missed the reference as often. Narrower builds have shorter windows and miss by more. At `LANES = 64` (`N1 = 127`) the sweep gave 6 and 7, 8 and 7, and 17 and 42 LSB for 32, 64 and 128QAM with pilots every 16 and 64 symbols, and at `LANES = 16` (`N1 = 31`, pilots every 16) 8, 11 and 45 LSB. 16QAM stayed at 4 LSB at both widths. With the operating points' windows and pilots every 64, `LANES = 64` reached 1,240 LSB for 16QAM and 1,676 LSB for 64QAM. The schedule of the test cannot measure `LANES = 4`, where short runs of the reference model put every format hundreds to thousands of LSB off. In the same sweep `evm_noml_*` ran 16 seeds at each pilot spacing of 16, 64 and 256 symbols, with the carrier within 0.7 rad of zero. 32QAM lost 0.049 to 0.141 dB against the 0.1 dB target, missing it in 1, 8 and 12 of the 16 runs with pilots every 16, 64 and 256 symbols, and 128QAM lost 0.587 to 1.391 dB, and 16 and 64QAM stayed within 0.024 and 0.078 dB. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
+| The constant-phase test at an operating point's window misses once with a pilot every 256 symbols | `const_phase_*` in `make test` has a pilot every 16 symbols. Run with `+PILOT_SPACING=256` outside the case list, the default build's four tests passed at their case seeds and `const_phase_zero_lw_*` passed 32 of 32 runs (8 seeds each), but `const_phase_*` passed 15 of 16 (4 seeds each). `make -C dv/cpr/tb run VARIANT=l128 TEST=const_phase_64qam SEED=8104 PLUSARGS='+PILOT_SPACING=256 +PHASE_OFFSET=0.2981'` misses by 83 LSB in 55 symbols at 0.2490 rad, with the window of 51 symbols, and the same seed and offset pass with pilots every 16 and 64. The specification holds a link without phase noise to its longest windows, at which no run missed, so this is a case outside the specified settings, and its cause has not been traced |
+| The build without the ML stage misses the 1-LSB invariant and the EVM target for 32 and 128QAM | `const_phase_zero_lw_noml_*`, at the specification's windows for a link without phase noise (`N1 = 255`), and `const_phase_noml_*`, at the operating points' windows (17, 61, 51 and 221), miss in `make test` and are listed in `dv/cpr/tests/known_failures.txt`. `make sweep-noml SWEEP_RUNS=48 SWEEP_VARIANTS=l128_noml` ran `const_phase_noml_*` at `LANES = 128` with 48 seeds for each window and pilot spacing, each run over the test's 78 angles turned by a further fraction of its step, and every output matched the model. With `N1 = 255` the worst error against the sample phase was 4, 6, 5 and 15 LSB for 16, 32, 64 and 128QAM with a pilot every 16 symbols, and 4, 7, 5 and 24 LSB with one every 64. With the operating points' windows it was 7, 7, 11 and 17 LSB with pilots every 16, and 1,697, 15, 1,968 and 26 LSB with pilots every 64, where the figures of 16 and 64QAM come from single runs and the median run gave 10 and 15 LSB. For example, 128QAM with `N1 = 255`, pilots every 64 and the schedule around -0.6146 rad was 15 to 23 LSB off in seeds 1 to 16, with `VOTE = 2` and 130 symbols checked at each angle. The table of the cap gives almost all its weight to the rings whose points all lie on the diagonals, and the pilots lie on one of them, so stage 1 follows the rounding of those few points rather than that of the whole window. A window of 17 or 51 symbols with pilots 64 apart can hold no pilot and no point of a weighted ring, and its weighted sum is then zero. The arithmetic of stage 1 is not the limit. A bit-true Python model of stage 1 alone on the same kind of input stayed within 1.2 LSB (0.4 LSB rms) of the same estimator in real arithmetic, and missed the reference as often. The longest windows of narrower builds are shorter, and their 64 and 128QAM errors grow. `make sweep-noml` with its default 16 seeds gave 6 and 7, 8 and 7, and 17 and 42 LSB for 32, 64 and 128QAM at `LANES = 64` (`N1 = 127`) with pilots every 16 and 64 symbols, and 8, 11 and 45 LSB at `LANES = 16` (`N1 = 31`, pilots every 16), while 16QAM stayed at 4 LSB at both widths. The operating points' windows of 16 and 64QAM are the same at 64 lanes, and there with pilots every 64 the same sweep gave 1,240 and 1,676 LSB. The schedule of the test cannot measure `LANES = 4`, where short runs of the reference model put every format hundreds to thousands of LSB off. In the 48-seed sweep `evm_noml_*` ran at each pilot spacing of 16, 64 and 256 symbols, with the carrier within 0.7 rad of zero. 32QAM lost 0.041 to 0.150 dB against the 0.1 dB target, missing it in 5, 22 and 32 of the 48 runs with pilots every 16, 64 and 256 symbols. 128QAM lost 0.587 to 1.485 dB and missed in every run, and 16 and 64QAM stayed within 0.024 and 0.078 dB. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/cpr/tests/known_failures.txt` |
 | Four branches count as uncovered | two `if` arms of `lth_cordic_rotate.sv` that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return`. The saturating arm of the statistics counters in `lth_regs_stats.sv` needs a counter at 2**32 - 1, as `CNT_SAT` does. The clamp in `select_copies` of `lth_window_sum.sv` is not taken at any size that the coverage run simulates |
 | Full-size timing is spoiled by unbuffered fan-out (`make synth`) | no tool run holds the block at 128 lanes flat. Each distinct module is mapped with its children as black boxes and timed with their extracted models, so a register that feeds the same input of 256 child models is driven by one small cell. Stage 1, stage 2, the slip corrector and the top miss timing this way (-4,939.9, -3,281.5, -6,215.8 and -2,604.6 ps), for example `weight_cfg_q[4143]` of stage 1 into `in_rshift[2]` of every lane term through one INVx1. A buffering step on each module netlist before timing, such as the flow's `repair_design`, is still missing, so the full-size slack of the units above the leaves is not a timing result yet. Constants and unused outputs are also not optimized across module boundaries, and a model keeps the slews and loads of its own run. The four flat runs at `LANES = 4` (`make synth-flat`) have finished and meet timing |
