@@ -170,8 +170,11 @@ with the block's C++ reference model and checks the latency on every beat.
 Unless a row says otherwise, the figures of both blocks below were measured
 by the target named in the row in one `.ci/run` pre-check of commit 7657fad
 on a clean clone with an empty HOME (3,314 s on 8 cores). This revision has
-the same design RTL, and its later commits change a register checker,
-testbenches, scripts and documents.
+the same design RTL, and its later commits change checkers, testbenches,
+scripts and documents. The `const_phase_zero_lw_*` figures and the test,
+known-failure and cover-bin counts are of the pre-check of commit 1583f11,
+whose other figures read match those of 7657fad (for example `ber_16qam`,
+`evm_128qam`, `slips_256` and every `const_phase_*` row).
 
 ### Phase recovery
 
@@ -181,14 +184,14 @@ testbenches, scripts and documents.
 | Top-level tests of the three reduced builds at `LANES = 4` (`make test`) | 40 of 40 pass (`regs`, `mods`, `commit`, `reset`, `gaps`, `windows`, `extremes`, `wrap`, `stats` and two `soak` seeds in each, `trk_scaled_pos`, `trk_scaled_neg` and `trk_lock_thr` in the two builds with the tracker, and `reset_apb` in the build without the ML stage) |
 | Top-level tests at `LANES = 128`, default build (`regs`, `windows`, `trk_lock50`, `commit`, `wrap`) and `regs`, `mods` on each reduced build (`make test`) | 11 of 11 pass |
 | Unit testbenches and model self-test (`make test`) | 159 of 159 pass (model 23, registers 75, tracker 30, unwrapper 9, slip 8, stage 2 6, window sum 6, stage 1 2) |
-| Performance tests (`make test`, tables below) | 17 of 17 pass in the default build, 11 of 11 in the build without cross slicing and 17 of 17 in the build without the tracker; the build without the ML stage passes 11 of 17, and its 6 misses are known failures |
+| Performance tests (`make test`, tables below) | 21 of 21 pass in the default build, 13 of 13 in the build without cross slicing and 21 of 21 in the build without the tracker; the build without the ML stage passes 11 of 21, and its 10 misses are known failures |
 | Latency, checked on every beat of every top-level test (`make test`) | 54 cycles (`LATENCY`) with continuous input |
 | Proofs (`make formal`) | 14 of 14 tasks pass, all unbounded; methods in `doc/cpr/formal.rst`. The longest, `copies_stage1`, took 126 s |
 | Line coverage of `rtl/cpr` and `rtl/common` (`make coverage`) | 554 of 554 (100%) |
 | Branch coverage of `rtl/cpr` and `rtl/common` (`make coverage`) | 424 of 428 (99.1%) |
-| Test plan cover bins (`make coverage`) | 61 of 62; `CNT_SAT` is a known miss |
+| Test plan cover bins (`make coverage`) | 62 of 63; `CNT_SAT` is a known miss |
 | Mutants (`make mutants`) | 29 of 30 killed, in 595 s on 2 jobs; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/cpr/mutants.rst`) |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | the pre-check of commit 7657fad passed in 55 minutes (3,314 s) beside one layout: the test pool passed 471 tests with the 8 listed failures, every lint and elaboration run was clean, and both blocks' coverage, mutants and every proof passed. A later pre-check, of commit 2fd04b5 with the register checker, testbench, sweep and document changes, passed in 48 minutes (2,898 s) beside other simulations, with the same test, coverage and mutant counts. The last landing's CI took 36 minutes (2,143 s) |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | the pre-check of commit 7657fad passed in 55 minutes (3,314 s) beside one layout: the test pool passed 471 tests with the 8 listed failures, every lint and elaboration run was clean, and both blocks' coverage, mutants and every proof passed. A later pre-check, of commit 2fd04b5 with the register checker, testbench, sweep and document changes, passed in 48 minutes (2,898 s) beside other simulations, with the same test, coverage and mutant counts. The pre-check of commit 1583f11, with the new constant-phase tests, cover bins and checker change, passed in 64 minutes (3,849 s) while sweeps ran beside it at first: the test pool passed 481 tests with the 12 listed failures, and both blocks' coverage, mutants and proofs passed. The last landing's CI took 36 minutes (2,143 s) |
 | Gate-level checks (`make gate`) on the 464,247-cell netlist of the default build at `LANES = 4` | both flop types used match the platform's models, `mods` seed 2 passes with 382 beats compared against the model, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X. The netlist was synthesized from this revision's RTL (23 minutes), and the checks were run on it with this revision's testbench (`GATE_PREBUILT`). The gate flow maps each module on its own without the flow's adder map and flattens the result, so it has fewer cells than job `cpr_default_4` |
 
 Verilator instruments blocks of statements and the arms of `if` and `?:`, but
@@ -463,7 +466,7 @@ The target measurements are the `eq_perf` suites of
 | Proofs (`make formal`) | 8 of 8 tasks pass: `loop_queue`, `commit` and `bank_swap` unbounded by k-induction at `LANES = 4`, and the 8-point inverse transform in five tasks, its last column split at its twiddle products (`doc/eq/formal.rst`); the longest, `bank_swap`, took 41 s |
 | Line coverage of `rtl/eq` (`make coverage`) | 671 of 671 (100%), measured by `scripts/coverage.py --block eq` |
 | Branch coverage of `rtl/eq` (`make coverage`) | 306 of 306 (100%) |
-| Test plan cover bins (`make coverage`) | 81 of 81 in 11 cover groups |
+| Test plan cover bins (`make coverage`) | 83 of 83 in 11 cover groups |
 | Mutants (`make mutants`) | 29 of 30 killed; m15 survives and is waived as equivalent, proved by `eqy` (`doc/eq/mutants.rst`). The equalizer's share took 1,389 s on 2 jobs beside the test suites |
 | Norm of `J` (`make test`, tracker unit test `norm_long_run`) | 200,000 beats of 64QAM at the largest step of the operating range (`MU_J = 12 + log2(LANES)`): the squared norm of `(a, b)` stayed within 0.235, 0.182 and 0.119 of 1 at `LANES = 4`, 8 and 16 against the specification's bounds of 0.60, 0.45 and 0.35. Run by hand at 32, 64 and 128 lanes: 0.113, 0.090 and 0.094 against 0.30, 0.25 and 0.25 |
 
@@ -524,7 +527,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
 | Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`). Yosys proves each of the 40 gate functions used equal to the platform's Verilog model first. Each flop type used is simulated beside the platform's model in Icarus through every change of one input from every state the model reaches, and then replayed in Verilator against the model's trace (`scripts/gate_flop_check.sh`). That check uses 0 and 1 only, with no X or Z input, no simultaneous input changes, no timing checks and no start from X. The reset check in Icarus uses the unmodified models |
 | Lock indication at narrow `LANES` | the reset `LOCK_THR` fits `LANES = 128` only. The specification's section Link settings has software set `1875 * LANES / 8` (937 at 4 lanes, 3,750 at 16), which `trk_lock_thr` checks at 16 and 4 lanes against held offsets. Lock under phase noise at narrow `LANES` is not tested; scaled from the 128-lane figures (not measured), the 16QAM block average at `LANES = 4` has a standard deviation about as large as the scaled threshold, so `LOCK` will drop in many blocks there. `trk_lock80` still uses the reset value at `LANES = 16` |
-| CI takes longer than its half-hour aim | the last landing's CI took 36 minutes, and the pre-check of commit 2fd04b5 took 48 minutes beside other simulations (see the results). Lint and elaboration now run inside the test pool, the transform unit test builds its twelve sets two at a time at `-O0`, and the pool keeps other lint and elaboration runs off the equalizer's 14 GB elaboration. The five `LANES = 128` Verilator builds and the equalizer's target runs take most of the CPU time. The pool runs four full-width builds at a time, not five, because the memory of five compiling at once was not measured |
+| CI takes longer than its half-hour aim | the last landing's CI took 36 minutes, the pre-check of commit 2fd04b5 took 48 minutes beside other simulations, and that of commit 1583f11, with 14 more performance tests, 64 minutes while sweeps ran beside its first half (see the results). Lint and elaboration now run inside the test pool, the transform unit test builds its twelve sets two at a time at `-O0`, and the pool keeps other lint and elaboration runs off the equalizer's 14 GB elaboration. The five `LANES = 128` Verilator builds and the equalizer's target runs take most of the CPU time. The pool runs four full-width builds at a time, not five, because the memory of five compiling at once was not measured |
 | Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the `LANES = 16` tests start 0.1% beyond the specified range, and the `LANES = 4` tests at 27,307 |
 | Windows one symbol longer than the operating points | the reference documents give N1 = 16, 60, 50 and 220, and a centered window must be odd, so the specification's Link settings and the tests use 17, 61, 51 and 221 |
 | Latency across gaps | with continuous input every beat leaves 54 cycles after it entered, but the last two beats before a gap in `in_valid` wait for the gap to end, because both windows are centered and need the symbols after them |
