@@ -12,6 +12,8 @@ EQ_CHECKERS_F := rtl/eq/checkers/lth_eq_checkers.f
 EQ_LANES := 8 16 128
 FORMAL_PROOFS := unwrap window_sum history slip_vote commit copies
 EQ_FORMAL_PROOFS := loop_queue bank_swap commit fft8
+STEP_RATE_SETTINGS := a4_255_128_300 ratio_255_128_300 a4_127_64_300 a4_17_128_300 a4_31_16_300 \
+	ratio_17_128_300 a4_7_4_100
 
 params_default :=
 params_no_ml := HAS_ML=0
@@ -25,7 +27,8 @@ ELAB_LANES ?= 16
 .PHONY: all ci lint elab test coverage synth synth-cpr synth-eq synth-flat synth-lane formal mutants pnr gate sweep-noml clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix formal-,$(FORMAL_PROOFS)) \
 	$(addprefix formal-eq-,$(EQ_FORMAL_PROOFS)) \
-	$(addprefix lint-eq-,$(EQ_LANES)) $(addprefix elab-eq-,$(EQ_LANES))
+	$(addprefix lint-eq-,$(EQ_LANES)) $(addprefix elab-eq-,$(EQ_LANES)) \
+	step-rate-cpr step-rate-cpr-build $(addprefix step-rate-cpr-,$(STEP_RATE_SETTINGS))
 
 all: ci
 
@@ -147,12 +150,45 @@ synth-lane:
 gate:
 	scripts/gate_check.sh $(BUILD_DIR)/gate
 
-# Seeds per setting, and testbench variants without the ML stage
+# Seeds per setting, testbench variants without the ML stage, and an extended
+# regular expression that picks lines of the plan, which read "variant test n1
+# pilots vote hold level seed angle". The pattern is passed unexpanded, so an
+# end anchor needs no doubled dollar.
 SWEEP_RUNS ?= 16
 SWEEP_VARIANTS ?= l128_noml,l64_noml,l16_noml
+SWEEP_SELECT ?= .
 
 sweep-noml:
-	scripts/noml_sweep.sh $(BUILD_DIR)/sweep_noml $(SWEEP_RUNS) $(JOBS) $(SWEEP_VARIANTS)
+	scripts/noml_sweep.sh $(BUILD_DIR)/sweep_noml $(SWEEP_RUNS) $(JOBS) $(SWEEP_VARIANTS) '$(value SWEEP_SELECT)'
+
+# Spurious stage-1 unwrap steps of the model on 16QAM at 18.4 dB and zero
+# linewidth, one line a setting of STEP_RATE_SETTINGS (table_N1_LANES_RUNS).
+# Each run has its own carrier phase. The settings are listed longest first,
+# and the set takes up to half an hour on four jobs, so it stays out of ci.
+# JOBS given on the command line sets the jobs here too.
+STEP_RATE_RUN_SYMBOLS ?= 1000000
+STEP_RATE_JOBS = $(if $(filter file,$(origin JOBS)),4,$(JOBS))
+STEP_RATE_TARGETS = $(addprefix step-rate-cpr-,$(STEP_RATE_SETTINGS))
+
+step-rate-cpr: step-rate-cpr-build
+	@rm -f $(BUILD_DIR)/step_rate/*.txt
+	@status=0; start=$$SECONDS; \
+	$(MAKE) -k -j$(STEP_RATE_JOBS) $(STEP_RATE_TARGETS) || status=1; \
+	for setting in $(STEP_RATE_SETTINGS); do \
+	  file=$(BUILD_DIR)/step_rate/$$setting.txt; \
+	  if [ "$$(grep -c '^step-rate ' $$file 2>/dev/null)" = 1 ]; then grep '^step-rate ' $$file; \
+	  else echo "step-rate-cpr: no line for $$setting"; status=1; fi; \
+	done; \
+	echo "step-rate-cpr: $(words $(STEP_RATE_SETTINGS)) settings in $$((SECONDS - start)) s"; \
+	exit $$status
+
+step-rate-cpr-build:
+	$(MAKE) -C dv/cpr/model step-rate BUILD_DIR=$(abspath $(BUILD_DIR))/step_rate
+
+$(STEP_RATE_TARGETS): step-rate-cpr-%: step-rate-cpr-build
+	$(BUILD_DIR)/step_rate/step_rate --table $(word 1,$(subst _, ,$*)) --n1 $(word 2,$(subst _, ,$*)) \
+		--lanes $(word 3,$(subst _, ,$*)) --runs $(word 4,$(subst _, ,$*)) \
+		--symbols $$(( $(word 4,$(subst _, ,$*)) * $(STEP_RATE_RUN_SYMBOLS) )) > $(BUILD_DIR)/step_rate/$*.txt
 
 # Each block's table runs on its own and closes with its own summary. Both
 # run even when the first fails.

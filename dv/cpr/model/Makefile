@@ -8,8 +8,9 @@ SVDPI_DIR ?= $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)/include/vlts
 
 SOURCES := $(MODEL_DIR)/lth_model.cpp $(MODEL_DIR)/test_model.cpp
 HEADERS := $(MODEL_DIR)/lth_model.h
+STEP_RATE_SOURCES := $(MODEL_DIR)/lth_model.cpp $(MODEL_DIR)/step_rate.cpp
 
-.PHONY: all test dpi clean
+.PHONY: all test dpi step-rate clean
 
 all: $(BUILD_DIR)/test_model $(BUILD_DIR)/lth_model_dpi.o
 
@@ -28,5 +29,11 @@ dpi: $(BUILD_DIR)/lth_model_dpi.o
 test: $(BUILD_DIR)/test_model $(BUILD_DIR)/lth_model_dpi.o
 	$(BUILD_DIR)/test_model
 
+$(BUILD_DIR)/step_rate: $(STEP_RATE_SOURCES) $(HEADERS)
+	@mkdir -p $(BUILD_DIR)
+	$(CXX) $(CXXFLAGS) -I$(MODEL_DIR) -o $@ $(STEP_RATE_SOURCES)
+
+step-rate: $(BUILD_DIR)/step_rate
+
 clean:
-	rm -rf $(BUILD_DIR)/test_model $(BUILD_DIR)/lth_model_dpi.o
+	rm -rf $(BUILD_DIR)/test_model $(BUILD_DIR)/lth_model_dpi.o $(BUILD_DIR)/step_rate

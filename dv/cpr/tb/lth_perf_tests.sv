@@ -342,10 +342,10 @@ class lth_perf_tests extends lth_tests;
 
     figure($sformatf({"snr_evm_db=%0.3f snr_in_db=%0.1f delta_db=%0.3f rtl_ber=%0.3e errors=%0d ",
                       "real_ber=%0.3e real_errors=%0d bits=%0d symbols=%0d n1=%0d n2=%0d spacing=%0d ",
-                      "phase=%0.4f pilot_spacing=%0d"},
+                      "phase=%0.4f pilot_spacing=%0d pilot_level=%0d"},
                      snr_evm, point_snr_db, snr_evm - point_snr_db, rtl.rate(), rtl.errors,
                      ideal.rate(), ideal.errors, rtl.bits, data_symbols, c.n1, c.n2, c.spacing,
-                     carrier_start, pilot_spacing));
+                     carrier_start, pilot_spacing, tx.pilot_level));
     if (abs_real(snr_evm - point_snr_db) > 0.1)
       miss($sformatf("EVM SNR %0.3f dB against %0.1f dB", snr_evm, point_snr_db));
     pass();
@@ -538,9 +538,11 @@ class lth_perf_tests extends lth_tests;
     string first_miss;
     int pilot_spacing;
     real offset;
+    int hold_beats;
 
-    // Sweeps outside the case list can change the windows, the pilot spacing
-    // and the angle of the whole schedule
+    // Sweeps outside the case list can change the windows, the pilots, the
+    // vote and the angle of the whole schedule. With HOLD_BEATS they
+    // replace the schedule by one angle held that long after it settles.
     operating_point(modulation);
     n1 = point_n1;
     if (zero_lw && (modulation != 0 || !HAS_ML)) n1 = NMAX1;
@@ -551,11 +553,15 @@ class lth_perf_tests extends lth_tests;
     void'($value$plusargs("PILOT_SPACING=%d", pilot_spacing));
     offset = 0.0;
     void'($value$plusargs("PHASE_OFFSET=%f", offset));
+    hold_beats = 0;
+    void'($value$plusargs("HOLD_BEATS=%d", hold_beats));
 
     // The A4 table of 16QAM stays the one of the link SNR
     c = cfg_point(modulation, n2, (modulation == 0 && HAS_ML) ? point_snr_db : 1000.0, 1'b0);
     c.n1 = n1;
+    void'($value$plusargs("VOTE=%d", c.vote));
     bring_up(c, pilot_spacing, 1000.0, 0.0);
+    void'($value$plusargs("PILOT_LEVEL=%d", tx.pilot_level));
 
     // The reference sums over the estimate's own window, but an output also
     // depends on its neighbours' decisions, whose stage-1 windows reach h1
@@ -573,20 +579,27 @@ class lth_perf_tests extends lth_tests;
       if (settle_beats < 2) settle_beats = 2;
     end
 
-    // A slow sweep over a quarter turn and past both ends, then jumps
-    step = PI / 128.0;
-    angles.push_back(offset - PI / 4.0 - 4.0 * step);
-    holds.push_back(settle_beats + 3);
-    settles.push_back(settle_beats * LANES);
-    for (int a = -3; a < 68; a++) begin
-      angles.push_back(offset - PI / 4.0 + real'(a) * step);
-      holds.push_back(3);
-      settles.push_back(0);
-    end
-    foreach (jumps[j]) begin
-      angles.push_back(offset + PI * jumps[j]);
+    // One long hold at the offset
+    if (hold_beats > 0) begin
+      angles.push_back(offset);
+      holds.push_back(settle_beats + hold_beats);
+      settles.push_back(settle_beats * LANES);
+    end else begin
+      // A slow sweep over a quarter turn and past both ends, then jumps
+      step = PI / 128.0;
+      angles.push_back(offset - PI / 4.0 - 4.0 * step);
       holds.push_back(settle_beats + 3);
       settles.push_back(settle_beats * LANES);
+      for (int a = -3; a < 68; a++) begin
+        angles.push_back(offset - PI / 4.0 + real'(a) * step);
+        holds.push_back(3);
+        settles.push_back(0);
+      end
+      foreach (jumps[j]) begin
+        angles.push_back(offset + PI * jumps[j]);
+        holds.push_back(settle_beats + 3);
+        settles.push_back(settle_beats * LANES);
+      end
     end
 
     start_watch();
@@ -669,11 +682,11 @@ class lth_perf_tests extends lth_tests;
     figure($sformatf({"worst_vs_samples_lsb=%0d (%0.2f) misses=%0d worst_vs_applied_lsb=%0.2f ",
                       "rms_vs_applied_lsb=%0.2f ",
                       "symbols=%0d angles=%0d window=%0d reach=%0d ml=%0d pilot_spacing=%0d ",
-                      "offset=%0.4f n1=%0d n2=%0d"},
+                      "offset=%0.4f n1=%0d n2=%0d vote=%0d hold_beats=%0d pilot_level=%0d"},
                      worst_lsb, worst_ref, misses, worst_applied,
                      $sqrt(sum_applied / real'((checked > 0) ? checked : 1)), checked,
                      angles.size(), 2 * half + 1, reach, HAS_ML, pilot_spacing, offset, c.n1,
-                     c.n2));
+                     c.n2, c.vote, (hold_beats > 0) ? hold_beats : 0, tx.pilot_level));
     if (checked == 0) miss("no symbols checked");
     if (misses > 0) miss($sformatf("%0d phases off by more than 1 LSB, first at %s", misses,
                                    first_miss));

@@ -160,7 +160,8 @@ be on the path.
 | `make synth-flat` | Flat synthesis and timing of `lth_cpr` at `LANES = 4` in the four builds, jobs in `syn/synth_jobs.txt` (not in CI) |
 | `make synth-lane` | One-lane synthesis and timing of the datapath blocks (not in CI) |
 | `make pnr` | Layout of the units with the OpenROAD flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, checked by `scripts/pnr_check.py` (not in CI; see the layout table and the known issues) |
-| `make sweep-noml` | The constant-phase and EVM tests of the build without the ML stage over 16 seeds (`SWEEP_RUNS`) for each width in `SWEEP_VARIANTS`, window and pilot spacing, with the EVM tests at `LANES = 128` only (`scripts/noml_sweep.sh`, not in CI). A run counts only with its one figure line at the planned settings and no failure but the target miss, and any other run fails the sweep |
+| `make sweep-noml` | The constant-phase and EVM tests of the build without the ML stage over 16 seeds (`SWEEP_RUNS`) for each width in `SWEEP_VARIANTS`, window and pilot spacing, with the EVM tests, the constant-phase runs with a pilot every 256 symbols, the long holds of 128QAM at one angle and the runs with pilots at level (1, 1) at `LANES = 128` only (`scripts/noml_sweep.sh`, not in CI). `SWEEP_SELECT`, an extended regular expression on the plan lines, picks some runs. A run counts only with its one figure line at the planned settings and no failure but the target miss, and any other run fails the sweep |
+| `make step-rate-cpr` | Spurious quarter-turn steps of stage 1 in the reference model, for 16QAM at 18.4 dB and zero linewidth, with the A4 and ratio tables at several windows and widths (`dv/cpr/model/step_rate.cpp`, not in CI, about 30 minutes on four cores) |
 | `make gate` | Flattened ASAP7 netlist of the default build at `LANES = 4`, a check of each flop type's liberty function against the platform's model, the top-level test `mods` on the netlist in Verilator, and a reset check from X in Icarus with the platform's cell models (not in CI; about an hour, most of it synthesis) |
 
 ## Measured results
@@ -516,7 +517,8 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | --- | --- |
 | 128QAM misses the zero-linewidth EVM target in some runs with a pilot every 256 symbols | `evm_128qam` in `make test` has a pilot every 64 symbols and passes at -0.033 dB. The same test at `LANES = 128` with `+PILOT_SPACING=256`, 60 seeds and the carrier within 0.7 rad of zero lost 0.001 to 0.133 dB (0.046 dB on average), and 3 of the 60 runs missed the 0.1 dB target. For example `make -C dv/cpr/tb run VARIANT=l128 TEST=evm_128qam SEED=22 PLUSARGS="+PILOT_SPACING=256 +PHASE=-0.2240"` measured -0.133 dB, and the build without the tracker gives the same figures. Six seeds each with pilots every 16 and 64 symbols stayed within 0.039 dB, and 16, 32 and 64QAM passed at every spacing tried. The real-arithmetic receiver's BER follows the RTL's in these runs, so the loss is the algorithm's. The phase estimate wanders in bursts of several degrees when few pilots, which the tests place on a ring that the 128QAM table weights heavily, fall in its windows. The requirements allow pilots up to 256 symbols apart, and no test in `make test` runs that spacing for EVM |
 | The constant-phase test at an operating point's window misses once with a pilot every 256 symbols | `const_phase_*` in `make test` has a pilot every 16 symbols. Run with `+PILOT_SPACING=256` outside the case list, the default build's four tests passed at their case seeds and `const_phase_zero_lw_*` passed 32 of 32 runs (8 seeds each), but `const_phase_*` passed 15 of 16 (4 seeds each). `make -C dv/cpr/tb run VARIANT=l128 TEST=const_phase_64qam SEED=8104 PLUSARGS='+PILOT_SPACING=256 +PHASE_OFFSET=0.2981'` misses by 83 LSB in 55 symbols at 0.2490 rad, with the window of 51 symbols, and the same seed and offset pass with pilots every 16 and 64. The specification holds a link without phase noise to its longest windows, at which no run missed, so this is a case outside the specified settings, and its cause has not been traced |
-| The build without the ML stage misses the 1-LSB invariant and the EVM target for 32 and 128QAM | `const_phase_zero_lw_noml_*`, at the specification's windows for a link without phase noise (`N1 = 255`), and `const_phase_noml_*`, at the operating points' windows (17, 61, 51 and 221), miss in `make test` and are listed in `dv/cpr/tests/known_failures.txt`. `make sweep-noml SWEEP_RUNS=48 SWEEP_VARIANTS=l128_noml` ran `const_phase_noml_*` at `LANES = 128` with 48 seeds for each window and pilot spacing, each run over the test's 78 angles turned by a further fraction of its step, and every output matched the model. With `N1 = 255` the worst error against the sample phase was 4, 6, 5 and 15 LSB for 16, 32, 64 and 128QAM with a pilot every 16 symbols, and 4, 7, 5 and 24 LSB with one every 64. With the operating points' windows it was 7, 7, 11 and 17 LSB with pilots every 16, and 1,697, 15, 1,968 and 26 LSB with pilots every 64, where the figures of 16 and 64QAM come from single runs and the median run gave 10 and 15 LSB. For example, 128QAM with `N1 = 255`, pilots every 64 and the schedule around -0.6146 rad was 15 to 23 LSB off in seeds 1 to 16, with `VOTE = 2` and 130 symbols checked at each angle. The table of the cap gives almost all its weight to the rings whose points all lie on the diagonals, and the pilots lie on one of them, so stage 1 follows the rounding of those few points rather than that of the whole window. A window of 17 or 51 symbols with pilots 64 apart can hold no pilot and no point of a weighted ring, and its weighted sum is then zero. The arithmetic of stage 1 is not the limit. A bit-true Python model of stage 1 alone on the same kind of input stayed within 1.2 LSB (0.4 LSB rms) of the same estimator in real arithmetic, and missed the reference as often. The longest windows of narrower builds are shorter, and their 64 and 128QAM errors grow. `make sweep-noml` with its default 16 seeds gave 6 and 7, 8 and 7, and 17 and 42 LSB for 32, 64 and 128QAM at `LANES = 64` (`N1 = 127`) with pilots every 16 and 64 symbols, and 8, 11 and 45 LSB at `LANES = 16` (`N1 = 31`, pilots every 16), while 16QAM stayed at 4 LSB at both widths. The operating points' windows of 16 and 64QAM are the same at 64 lanes, and there with pilots every 64 the same sweep gave 1,240 and 1,676 LSB. The schedule of the test cannot measure `LANES = 4`, where short runs of the reference model put every format hundreds to thousands of LSB off. In the 48-seed sweep `evm_noml_*` ran at each pilot spacing of 16, 64 and 256 symbols, with the carrier within 0.7 rad of zero. 32QAM lost 0.041 to 0.150 dB against the 0.1 dB target, missing it in 5, 22 and 32 of the 48 runs with pilots every 16, 64 and 256 symbols. 128QAM lost 0.587 to 1.485 dB and missed in every run, and 16 and 64QAM stayed within 0.024 and 0.078 dB. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
+| A build at `LANES = 4` makes stage 1 step a quarter turn often at zero linewidth | the longest stage-1 window at 4 lanes is 7 symbols. `make step-rate-cpr` counted 5,868 steps of stage 1 in 100 million symbols of 16QAM at 18.4 dB and zero linewidth with the A4 table, and none at the longest windows of 16, 64 and 128 lanes (300 million symbols each). Each step turns the decisions of its polarization until `VOTE` pilots have outvoted it, so we expect the zero-linewidth BER of that build to stay well above erfc theory. No test measures the BER of a narrow build, and the requirements ask for 128 lanes |
+| The build without the ML stage misses the 1-LSB invariant and the EVM target for 32 and 128QAM | `const_phase_zero_lw_noml_*`, at the specification's windows for a link without phase noise (`N1 = 255`), and `const_phase_noml_*`, at the operating points' windows (17, 61, 51 and 221), miss in `make test` and are listed in `dv/cpr/tests/known_failures.txt`. `make sweep-noml SWEEP_RUNS=48 SWEEP_VARIANTS=l128_noml` ran `const_phase_noml_*` at `LANES = 128` with 48 seeds for each window and pilot spacing, each run over the test's 78 angles turned by a further fraction of its step, and every output matched the model. Its runs with a pilot every 256 symbols, its long holds and its runs with pilots at level (1, 1) were run on their own, with the same variables and `SWEEP_SELECT='^([^ ]+ ){6}1 [0-9]'` for level (1, 1) and `SWEEP_SELECT='^l128_noml const_phase_noml_[^ ]+ [0-9]+ (256 2 0|64 1 22) 3 [0-9]'` for level (3, 3). With `N1 = 255` the worst error against the sample phase was 4, 6, 5 and 15 LSB for 16, 32, 64 and 128QAM with a pilot every 16 symbols, and 4, 7, 5 and 24 LSB with one every 64. With the operating points' windows it was 7, 7, 11 and 17 LSB with pilots every 16, and 1,697, 15, 1,968 and 26 LSB with pilots every 64, where the figures of 16 and 64QAM come from single runs and the median run gave 10 and 15 LSB. The schedule checks 130 symbols at each angle. With a pilot every 256 symbols and `N1 = 255` the schedule gave 4, 6, 5 and 39 LSB. Runs that hold 128QAM at one angle, anywhere on the circle, for 22 beats after it settles (`VOTE = 1`, pilots every 64, 2,562 symbols of each polarization checked with `N1 = 255` and 2,596 with `N1 = 221`) reached 18 LSB with `N1 = 255` and 20 LSB with `N1 = 221`. Those figures are for pilots at level (3, 3), as in every test. With pilots at level (1, 1) the 128QAM figures grow to 56 LSB with a pilot every 256 symbols, and in the long holds to 31 LSB with `N1 = 255` and 43 LSB with `N1 = 221`, while those of 16, 32 and 64QAM stay the same. The table of the cap gives almost all its weight to the rings whose points all lie on the diagonals, and the pilots lie on one of them, so stage 1 follows the rounding of those few points rather than that of the whole window. A window of 17 or 51 symbols with pilots 64 apart can hold no pilot and no point of a weighted ring, and its weighted sum is then zero. The arithmetic of stage 1 is not the limit. A bit-true Python model of stage 1 alone on the same kind of input stayed within 1.2 LSB (0.4 LSB rms) of the same estimator in real arithmetic, and missed the reference as often. With the same schedule and pilot spacings, the shorter longest windows of narrower builds raise their 64 and 128QAM errors. `make sweep-noml` with its default 16 seeds gave 6 and 7, 8 and 7, and 17 and 42 LSB for 32, 64 and 128QAM at `LANES = 64` (`N1 = 127`) with pilots every 16 and 64 symbols, and 8, 11 and 45 LSB at `LANES = 16` (`N1 = 31`, pilots every 16), while 16QAM stayed at 4 LSB at both widths. The operating points' windows of 16 and 64QAM are the same at 64 lanes, and there with pilots every 64 the same sweep gave 1,240 and 1,676 LSB. The schedule of the test cannot measure `LANES = 4`, where short runs of the reference model put every format hundreds to thousands of LSB off. In the 48-seed sweep `evm_noml_*` ran at each pilot spacing of 16, 64 and 256 symbols, with the carrier within 0.7 rad of zero. 32QAM lost 0.041 to 0.150 dB against the 0.1 dB target, missing it in 5, 22 and 32 of the 48 runs with pilots every 16, 64 and 256 symbols. 128QAM lost 0.587 to 1.485 dB and missed in every run, and 16 and 64QAM stayed within 0.024 and 0.078 dB. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/cpr/tests/known_failures.txt` |
 | Four branches count as uncovered | two `if` arms of `lth_cordic_rotate.sv` that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return`. The saturating arm of the statistics counters in `lth_regs_stats.sv` needs a counter at 2**32 - 1, as `CNT_SAT` does. The clamp in `select_copies` of `lth_window_sum.sv` is not taken at any size that the coverage run simulates |
 | Full-size timing is spoiled by unbuffered fan-out (`make synth`) | no tool run holds the block at 128 lanes flat. Each distinct module is mapped with its children as black boxes and timed with their extracted models, so a register that feeds the same input of 256 child models is driven by one small cell. Stage 1, stage 2, the slip corrector and the top miss timing this way (-4,939.9, -3,281.5, -6,215.8 and -2,604.6 ps), for example `weight_cfg_q[4143]` of stage 1 into `in_rshift[2]` of every lane term through one INVx1. A buffering step on each module netlist before timing, such as the flow's `repair_design`, is still missing, so the full-size slack of the units above the leaves is not a timing result yet. Constants and unused outputs are also not optimized across module boundaries, and a model keeps the slews and loads of its own run. The four flat runs at `LANES = 4` (`make synth-flat`) have finished and meet timing |
