@@ -55,7 +55,7 @@ def read_figures(path):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("figures", help="file written by the zero-linewidth EVM test")
+    parser.add_argument("figures", help="file written by a zero-linewidth EVM or BER test")
     parser.add_argument("--name", default="erfc", help="test name for the verdict line")
     args = parser.parse_args()
 

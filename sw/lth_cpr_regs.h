@@ -155,9 +155,9 @@
  * with q_i = E[cos 4a; bin i] / E[sin^2 4a; bin i] over the constellation plus
  * Gaussian noise at the link's Es/N0 capped at 40 dB, and q_i = 0 for a bin that
  * gets under 0.1% of the symbols. The A4 table keeps the stage-1 slip rate of
- * the short 16QAM window low. Without phase noise, 32, 64 and 128QAM set N1 and
- * N2 to their largest legal values, and 16QAM keeps N1 = 17 with N2 at its
- * largest. */
+ * the short 16QAM window low. Without phase noise every format sets N1 and N2
+ * to their largest legal values, which makes quarter-turn steps of stage 1
+ * rare from 16 lanes up. */
 #define LTH_CPR_WEIGHT_VALUE_MASK 0x000000FFu
 #define LTH_CPR_WEIGHT_RESET 0x00000000u
 #define LTH_CPR_PILOT_SEQ_VALUE_MASK 0x00000003u

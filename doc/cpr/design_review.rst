@@ -5,8 +5,8 @@ The first rows are faults found in the plan before design work, each shown by
 a concrete case worked through the plan against the requirements. A second
 reading of the plan added three more cases (S1 to S3), and a later change of
 the lock detector added S4. A reading of the RTL against the specification
-before release added D1 and D2, and faults found after release added D3 and
-D4. The table keeps each failing case, its severity, the fix, and the test or
+before release added D1 and D2, and faults found after release added D3 to
+D5. The table keeps each failing case, its severity, the fix, and the test or
 run that covers it. A row whose check does not exist yet, or does not pass,
 says so and is in the known-issues list of the README.
 
@@ -287,3 +287,22 @@ formal document.
        output is held to change no earlier than its neighbour assumes.
      - ``make pnr``: the layouts of the README's table, run with the changed
        constraints.
+   * - D5
+     - 16QAM at 18.4 dB, zero linewidth and a constant carrier, with the
+       Link settings then given for a link without phase noise (A4 table,
+       ``N1 = 17``, ``N2 = 63``, ``VOTE = 2``) and a pilot at level
+       ``(1, 1)`` every 64 symbols. Stage 1 made a spurious quarter-turn
+       unwrap step, and the decisions of one polarization stayed turned
+       until two pilots had disagreed. Seed 822 of ``perf:zero_lw_ber_16qam``
+       counted 208 bit errors from beat 4, where the erfc interval is 20 to
+       61, and its EVM was 0.273 dB below the input.
+     - high
+     - Every format takes ``N1 = NMAX1`` on a link without phase noise, and
+       16QAM keeps its A4 table there. In 300 million symbols of
+       ``make step-rate-cpr`` the A4 table made 7 steps at ``N1 = 17`` and
+       none at ``N1 = 255``. At ``LANES = 4`` the longest window is 7
+       symbols, and the step rate there stays in the README's known issues.
+     - ``perf:zero_lw_ber_16qam`` with ``perf:erfc_zero_lw_ber_16qam``, and
+       the same pair in the no-cross and no-tracker builds, all at seed 822.
+       With ``+N1=17`` all three fail as above, and at ``N1 = 255`` each
+       counts 44 errors.

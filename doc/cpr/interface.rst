@@ -629,8 +629,12 @@ Format  Rule        Es/N0 used
 
 16QAM uses the A4 table because it spreads the weight over all three rings,
 which keeps the stage-1 cycle-slip rate of its short window (``N1 = 17``) low.
-With the ratio table we measured a spurious stage-1 unwrap step that cancelled
-an injected slip before a pilot saw it.
+A spurious step of the stage-1 unwrapper turns the decisions of its
+polarization a quarter turn until ``VOTE`` pilots have outvoted it, and with
+the ratio table one such step cancelled an injected slip before a pilot saw
+it. In 300 million symbols of the model at 18.4 dB and zero linewidth, with a
+pilot at level ``(1, 1)`` every 64 symbols, stage 1 at ``N1 = 17`` made 106
+steps with the ratio table and 7 with the A4 table (``make step-rate-cpr``).
 
 In the build without the ML stage, 16QAM keeps the A4 table only on a link
 with phase noise, whose window follows the linewidth, and an Es/N0 below the
@@ -641,11 +645,7 @@ the carrier's, turns the estimate toward whichever of them the window holds
 more of. On a
 noiseless constant phase this is worth up to about 500 LSB of ``out_phase``.
 The ratio table of the cap leaves that ring at 0. With phase noise the A4
-table stays, because the ratio table at ``N1 = 17`` has the cycle-slip problem
-above. For example, in 102 million symbols of the model at 18.4 dB and zero
-linewidth, stage 1 at ``N1 = 17`` made 106 spurious unwrap steps with the
-ratio table and 6 with the A4 table. The ratio table at ``N1 = 255`` made none
-in 7.7 million.
+table stays, because of the step rate of the ratio table at ``N1 = 17``.
 
 **A4 rule.** Bin ``i`` has the centre radius
 ``r_i = (i + 0.5) * 2**RSHIFT / K_12`` in input LSBs. Its weight follows the
@@ -698,11 +698,20 @@ With phase noise, ``N1`` follows the operating point (17, 61, 51 and 221 for
 16, 32, 64 and 128QAM at the linewidths of the requirements) and
 ``N2 = min(N1, NMAX2)``. The operating points name even windows (16, 60, 50
 and 220), and a centered window must be odd, so we take each one symbol
-longer. With no phase noise, a longer window only lowers the
-estimator noise, so 32, 64 and 128QAM set both windows to their largest legal
-values (``N1 = NMAX1``, ``N2 = NMAX2``). 16QAM stays at ``N1 = 17`` with its
-A4 table and sets only ``N2 = NMAX2``. Without the ML stage it loads the ratio
-table there and takes ``N1 = NMAX1`` like the other formats.
+longer. With no phase noise, a longer window only lowers the estimator noise
+and the rate of stage-1 steps, so every format sets both windows to their
+largest legal values (``N1 = NMAX1``, ``N2 = NMAX2``). 16QAM keeps its A4
+table there, and without the ML stage it loads the ratio table. One stage-1
+step costs 16QAM more bit errors than its noise does in half a million bits.
+For example, the input of ``zero_lw_ber_16qam`` at its seed makes stage 1 step
+at ``N1 = 17``, and the test then counts 208 bit errors in 518,112 bits, where
+erfc theory gives 39. At ``N1 = 255`` it counts 44. In the 300 million
+symbols of each setting of ``make step-rate-cpr`` at 16 lanes or more,
+neither table made a step at ``N1 = 255``, and the A4 table made none at the
+longest windows of 64 and 16 lanes (127 and 31). At ``LANES = 4``, where
+``N1`` is at most 7, the A4 table made 5,868 steps in 100 million symbols, so
+we expect the zero-linewidth BER of that build to stay well above erfc theory.
+No test measures it.
 
 Tracker gains and lock threshold
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -32,7 +32,7 @@ class lth_perf_tests extends lth_tests;
   string figure_tag;
 
   // Test names
-  string kinds[4] = '{"ber_", "evm_", "const_phase_", "const_phase_zero_lw_"};
+  string kinds[5] = '{"ber_", "evm_", "const_phase_", "const_phase_zero_lw_", "zero_lw_ber_"};
   int slip_spacings[3] = '{16, 64, 256};
 
   // Operating point of the modulation under test
@@ -275,7 +275,11 @@ class lth_perf_tests extends lth_tests;
 
   //--------------------------------------------------------------------------
   // Targets 2 and 3: zero linewidth, EVM and BER
-  task automatic test_evm(int modulation, int beats);
+  // The EVM tests start the carrier at 0.3 rad. The short BER runs draw it
+  // from the seed, send their pilots on the inner ring and write their own
+  // figure file. Stage 1 can start a quarter turn away, so they count from
+  // beat 4, after the first pilots have outvoted it.
+  task automatic test_evm(int modulation, int beats, bit short_ber);
     cfg_t c;
     lth_ber rtl;
     lth_ber ideal;
@@ -289,17 +293,21 @@ class lth_perf_tests extends lth_tests;
     int fd;
     int pilot_spacing;
     real carrier_start;
+    string figure_file;
     operating_point(modulation);
-    // Without phase noise the longest windows leave the least estimator noise.
-    // 16QAM keeps its link window N1 along with its A4 table, which only the
-    // build with the ML stage loads here.
+    // Without phase noise the longest windows leave the least estimator noise
+    // and the fewest spurious stage-1 unwrap steps
     c = cfg_point(modulation, NMAX2, point_snr_db, 1'b0);
-    if (modulation != 0 || !HAS_ML) c.n1 = NMAX1;
+    c.n1 = NMAX1;
+    void'($value$plusargs("N1=%d", c.n1));
     pilot_spacing = 64;
     void'($value$plusargs("PILOT_SPACING=%d", pilot_spacing));
     bring_up(c, pilot_spacing, point_snr_db, 0.0);
-    carrier_start = 0.3;
+    if (short_ber) tx.pilot_level = 1;
+    carrier_start = short_ber ? PI * (2.0 * rng.uniform() - 1.0) : 0.3;
     void'($value$plusargs("PHASE=%f", carrier_start));
+    figure_file = {figure_dir, short_ber ? "/zero_lw_ber_" : "/zero_lw_", figure_tag,
+                   mod_name(modulation), ".txt"};
     laser.phase = carrier_start;
     start_watch();
     repeat (beats) send_recorded(make_beat());
@@ -311,7 +319,7 @@ class lth_perf_tests extends lth_tests;
     signal = 0.0;
     noise = 0.0;
     data_symbols = 0;
-    for (int b = 0; b < presented_beats.size(); b++) begin
+    for (int b = short_ber ? 4 : 0; b < presented_beats.size(); b++) begin
       for (int k = 0; k < POLS * LANES; k++) begin
         if (sent[b].tx_bits[k] < 0) continue;
         err_re = real'(presented_beats[b].sym_re[k]) - real'(sent[b].tx_re[k]) * scale;
@@ -330,7 +338,7 @@ class lth_perf_tests extends lth_tests;
 
     // The BER of the square grids goes to the erfc check
     if (modulation == 0 || modulation == 2) begin
-      fd = $fopen({figure_dir, "/zero_lw_", figure_tag, mod_name(modulation), ".txt"}, "w");
+      fd = $fopen(figure_file, "w");
       if (fd == 0) miss("cannot write the BER figure file");
       $fdisplay(fd, "modulation %0d", 1 << lth_mapper::bits_per_symbol(modulation));
       $fdisplay(fd, "snr_db %0.4f", point_snr_db);
@@ -544,8 +552,7 @@ class lth_perf_tests extends lth_tests;
     // vote and the angle of the whole schedule. With HOLD_BEATS they
     // replace the schedule by one angle held that long after it settles.
     operating_point(modulation);
-    n1 = point_n1;
-    if (zero_lw && (modulation != 0 || !HAS_ML)) n1 = NMAX1;
+    n1 = zero_lw ? NMAX1 : point_n1;
     void'($value$plusargs("N1=%d", n1));
     n2 = zero_lw ? NMAX2 : min_int(n1, 63);
     void'($value$plusargs("N2=%d", n2));
@@ -745,7 +752,9 @@ class lth_perf_tests extends lth_tests;
     end
 
     if (kind == "ber_") test_ber(modulation, 512);
-    else if (kind == "evm_") test_evm(modulation, (modulation == 0 || modulation == 2) ? 2048 : 512);
+    else if (kind == "evm_")
+      test_evm(modulation, (modulation == 0 || modulation == 2) ? 2048 : 512, 1'b0);
+    else if (kind == "zero_lw_ber_") test_evm(modulation, 520, 1'b1);
     else if (kind == "const_phase_") test_const_phase(modulation, 1'b0);
     else if (kind == "const_phase_zero_lw_") test_const_phase(modulation, 1'b1);
     else test_slips(pilot_spacing, 200);

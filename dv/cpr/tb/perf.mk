@@ -31,11 +31,11 @@ perf-build:
 	done
 
 # One line per test in the case list: build, test, seed. The erfc checks
-# read the figure file that their EVM run wrote, so they go with the build
+# read the figure file that their EVM or BER run wrote, so they go with the build
 # named after the colon of their first column (erfc:notrk), or with the
 # default build. BUILDS picks some builds of the list. TESTS and EXCLUDE,
 # extended regular expressions, pick tests by name and leave some out, so that
-# one pattern can split the list in two. An erfc check needs its EVM run in the
+# one pattern can split the list in two. An erfc check needs that run in the
 # same pick. REUSE=1 runs the binaries as they stand, which saves the long
 # LANES=128 compiles while iterating, and PREBUILT=1 runs them only if they are
 # up to date and fails them otherwise.

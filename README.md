@@ -175,7 +175,13 @@ the same design RTL, and its later commits change checkers, testbenches,
 scripts and documents. The `const_phase_zero_lw_*` figures and the test,
 known-failure and cover-bin counts are of the pre-check of commit 1583f11,
 whose other figures read match those of 7657fad (for example `ber_16qam`,
-`evm_128qam`, `slips_256` and every `const_phase_*` row).
+`evm_128qam`, `slips_256` and every `const_phase_*` row). The 16QAM
+rows of the default, no-cross and no-tracker builds at the windows of a link
+without phase noise (`evm_16qam`, `erfc_16qam`, `const_phase_zero_lw_16qam`,
+`zero_lw_ber_16qam` and `erfc_zero_lw_ber_16qam`, and the same tests of the
+two reduced builds) were measured on this revision's testbench with
+`make -f dv/cpr/tb/perf.mk perf BUILDS="default nocross notrk"
+TESTS='(evm|erfc|const_phase_zero_lw|zero_lw_ber|erfc_zero_lw_ber)_(nocross_|notrk_)?16qam'`.
 
 ### Phase recovery
 
@@ -185,7 +191,7 @@ whose other figures read match those of 7657fad (for example `ber_16qam`,
 | Top-level tests of the three reduced builds at `LANES = 4` (`make test`) | 40 of 40 pass (`regs`, `mods`, `commit`, `reset`, `gaps`, `windows`, `extremes`, `wrap`, `stats` and two `soak` seeds in each, `trk_scaled_pos`, `trk_scaled_neg` and `trk_lock_thr` in the two builds with the tracker, and `reset_apb` in the build without the ML stage) |
 | Top-level tests at `LANES = 128`, default build (`regs`, `windows`, `trk_lock50`, `commit`, `wrap`) and `regs`, `mods` on each reduced build (`make test`) | 11 of 11 pass |
 | Unit testbenches and model self-test (`make test`) | 159 of 159 pass (model 23, registers 75, tracker 30, unwrapper 9, slip 8, stage 2 6, window sum 6, stage 1 2) |
-| Performance tests (`make test`, tables below) | 21 of 21 pass in the default build, 13 of 13 in the build without cross slicing and 21 of 21 in the build without the tracker; the build without the ML stage passes 11 of 21, and its 10 misses are known failures |
+| Performance tests (`make test`, tables below) | 23 of 23 pass in the default build, 15 of 15 in the build without cross slicing and 23 of 23 in the build without the tracker; the build without the ML stage passes 11 of 21, and its 10 misses are known failures |
 | Latency, checked on every beat of every top-level test (`make test`) | 54 cycles (`LATENCY`) with continuous input |
 | Proofs (`make formal`) | 14 of 14 tasks pass, all unbounded; methods in `doc/cpr/formal.rst`. The longest, `copies_stage1`, took 126 s |
 | Line coverage of `rtl/cpr` and `rtl/common` (`make coverage`) | 554 of 554 (100%) |
@@ -214,8 +220,9 @@ Targets of the requirements, default build at `LANES = 128`, measured by the
 | same, 32QAM 20.8 dB, 2.3e-5, N1 = 61 | `ber_32qam` | 211 against 217 | pass |
 | same, 64QAM 24.5 dB, 1.3e-5, N1 = 51 | `ber_64qam` | 152 against 140 | pass |
 | same, 128QAM 26.6 dB, 1.7e-6, N1 = 221 | `ber_128qam` | 431 against 420 | pass |
-| Output SNR from EVM within 0.1 dB of the input, zero linewidth | `evm_16qam`, `_32qam`, `_64qam`, `_128qam` | +0.035, +0.040, +0.037, -0.033 dB | pass |
-| Zero-linewidth BER against erfc theory (99.9% interval) | `erfc_16qam`, `erfc_64qam` | 155 errors (115 to 197) in 2,062,368 bits, 262 errors (177 to 276) in 3,093,552 bits | pass |
+| Output SNR from EVM within 0.1 dB of the input, zero linewidth | `evm_16qam`, `_32qam`, `_64qam`, `_128qam` | +0.037, +0.040, +0.037, -0.033 dB | pass |
+| Zero-linewidth BER against erfc theory (99.9% interval) | `erfc_16qam`, `erfc_64qam` | 151 errors (115 to 197) in 2,062,368 bits, 262 errors (177 to 276) in 3,093,552 bits | pass |
+| same, 16QAM over 520 beats at a random phase, pilots at level (1, 1) | `zero_lw_ber_16qam`, `erfc_zero_lw_ber_16qam` | 44 errors (20 to 61) in 518,112 bits, EVM +0.035 dB | pass |
 | 95% of 200 quarter-turn slips corrected within four pilot periods, one count each | `slips_16`, `slips_64`, `slips_256` | 100%, worst 31, 127, 510 symbols | pass |
 | Noiseless constant phase within 1 LSB of the sample phase | `const_phase_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 1 LSB; against the applied angle worst 4, 3, 3, 1 LSB | pass |
 | same, windows of a link without phase noise | `const_phase_zero_lw_16qam`, `_32qam`, `_64qam`, `_128qam` | worst 1 LSB; against the applied angle worst 3.0, 3.0, 2.9, 1.0 LSB | pass |
@@ -240,11 +247,12 @@ square formats are measured:
 | BER within 10% or 20 errors of the real-arithmetic model | no cross | `ber_nocross_16qam`, `_64qam` | 110 against 110, 144 against 145 | pass |
 | same | no tracker | `ber_notrk_16qam`, `_32qam`, `_64qam`, `_128qam` | 101/100, 249/240, 142/137, 383/385 | pass |
 | same, against the real-arithmetic receiver without stage 2 | no ML | `ber_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | 268/269, 536/532, 339/326, 1,763/1,768 | pass |
-| Output SNR from EVM within 0.1 dB, zero linewidth | no cross | `evm_nocross_16qam`, `_64qam` | +0.036, +0.021 dB | pass |
-| same | no tracker | `evm_notrk_16qam`, `_32qam`, `_64qam`, `_128qam` | +0.027, +0.029, +0.026, -0.016 dB | pass |
+| Output SNR from EVM within 0.1 dB, zero linewidth | no cross | `evm_nocross_16qam`, `_64qam` | +0.038, +0.021 dB | pass |
+| same | no tracker | `evm_notrk_16qam`, `_32qam`, `_64qam`, `_128qam` | +0.029, +0.029, +0.026, -0.016 dB | pass |
 | same | no ML | `evm_noml_16qam`, `_32qam`, `_64qam`, `_128qam` | +0.008, -0.101, -0.045, -1.202 dB | miss for 32 and 128QAM |
-| Zero-linewidth BER against erfc theory (99.9% interval) | no cross | `erfc_nocross_16qam`, `_64qam` | 171 (115 to 197), 252 (177 to 276) | pass |
-| same | no tracker | `erfc_notrk_16qam`, `_64qam` | 146, 254 | pass |
+| Zero-linewidth BER against erfc theory (99.9% interval) | no cross | `erfc_nocross_16qam`, `_64qam` | 163 (115 to 197), 252 (177 to 276) | pass |
+| same | no tracker | `erfc_notrk_16qam`, `_64qam` | 141, 254 | pass |
+| same, 16QAM over 520 beats at a random phase | no cross, no tracker | `zero_lw_ber_nocross_16qam`, `zero_lw_ber_notrk_16qam` with their erfc checks | 44 and 44 (20 to 61) | pass |
 | same | no ML | `erfc_noml_16qam`, `_64qam` | 141 (115 to 197), 226 | pass |
 | 95% of 200 slips corrected within four pilot periods | no cross, no tracker, no ML | `slips_nocross_*`, `slips_notrk_*`, `slips_noml_*` | 100% in each, worst 31, 127 and 510 or 511 symbols | pass |
 | Noiseless constant phase within 1 LSB of the sample phase | no cross | `const_phase_nocross_16qam`, `_64qam` | worst 1 LSB | pass |
@@ -264,13 +272,23 @@ sum's range assertion, because the stage-2 banks reset to an N2 above the
 limit of 4 lanes. The banks now reset to the clamped N2, and the same seeds
 drive the same traffic through the changed RTL without a failure.
 
-The EVM and erfc tests use N1 = 255 and N2 = 63 for 32, 64 and 128QAM, the
-longest windows, as the Link settings of the specification give them for a
-link without phase noise. 16QAM keeps N1 = 17 there, and the build without the
-ML stage takes N1 = 255 for it too. The constant-phase tests use the operating
-point's N1 (17, 61, 51 and 221) with N2 = min(N1, 63), and the
+The EVM, erfc and `zero_lw_ber_*` tests use N1 = 255 and N2 = 63 for every
+format, the longest windows, as the Link settings of the specification give
+them for a link without phase noise. `zero_lw_ber_16qam` sends 520 beats at a
+carrier phase drawn from its seed, with pilots at level (1, 1), and counts
+bits from beat 4, once the first pilots have undone any quarter turn of the
+start. At its seed, a window of N1 = 17 makes stage 1 step a quarter turn:
+`make -C dv/cpr/tb run VARIANT=l128 TEST=zero_lw_ber_16qam SEED=822
+PLUSARGS=+N1=17` counts 208 bit errors, where the erfc interval is 20 to 61,
+and fails on an EVM loss of 0.273 dB. The builds without cross slicing and
+without the tracker give the same figures at that seed. With N1 = 255 the
+default build passed the test and its erfc check at seeds 1 to 412, each run
+with `make -C dv/cpr/tb run VARIANT=l128 TEST=zero_lw_ber_16qam SEED=<n>` and
+`scripts/erfc_theory.py` on its figure file. The constant-phase
+tests use the operating point's N1 (17, 61, 51 and 221) with N2 = min(N1, 63),
+and the
 `const_phase_zero_lw_*` tests the windows of a link without phase noise
-(N1 = 255 and N2 = 63, with N1 = 17 for 16QAM when the ML stage is built).
+(N1 = 255 and N2 = 63).
 
 One-lane timing on ASAP7, slow corner, 480 MHz (2,083 ps), synthesis netlist
 without placement (`make synth-lane`, run on this revision's RTL except the
@@ -515,10 +533,10 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 
 | Issue | Reason or best figure |
 | --- | --- |
-| 128QAM misses the zero-linewidth EVM target in some runs with a pilot every 256 symbols | `evm_128qam` in `make test` has a pilot every 64 symbols and passes at -0.033 dB. The same test at `LANES = 128` with `+PILOT_SPACING=256`, 60 seeds and the carrier within 0.7 rad of zero lost 0.001 to 0.133 dB (0.046 dB on average), and 3 of the 60 runs missed the 0.1 dB target. For example `make -C dv/cpr/tb run VARIANT=l128 TEST=evm_128qam SEED=22 PLUSARGS="+PILOT_SPACING=256 +PHASE=-0.2240"` measured -0.133 dB, and the build without the tracker gives the same figures. Six seeds each with pilots every 16 and 64 symbols stayed within 0.039 dB, and 16, 32 and 64QAM passed at every spacing tried. The real-arithmetic receiver's BER follows the RTL's in these runs, so the loss is the algorithm's. The phase estimate wanders in bursts of several degrees when few pilots, which the tests place on a ring that the 128QAM table weights heavily, fall in its windows. The requirements allow pilots up to 256 symbols apart, and no test in `make test` runs that spacing for EVM |
-| The constant-phase test at an operating point's window misses once with a pilot every 256 symbols | `const_phase_*` in `make test` has a pilot every 16 symbols. Run with `+PILOT_SPACING=256` outside the case list, the default build's four tests passed at their case seeds and `const_phase_zero_lw_*` passed 32 of 32 runs (8 seeds each), but `const_phase_*` passed 15 of 16 (4 seeds each). `make -C dv/cpr/tb run VARIANT=l128 TEST=const_phase_64qam SEED=8104 PLUSARGS='+PILOT_SPACING=256 +PHASE_OFFSET=0.2981'` misses by 83 LSB in 55 symbols at 0.2490 rad, with the window of 51 symbols, and the same seed and offset pass with pilots every 16 and 64. The specification holds a link without phase noise to its longest windows, at which no run missed, so this is a case outside the specified settings, and its cause has not been traced |
+| 128QAM misses the zero-linewidth EVM target in some runs with a pilot every 256 symbols | `evm_128qam` in `make test` has a pilot every 64 symbols and passes at -0.033 dB. The same test at `LANES = 128` with `+PILOT_SPACING=256`, 60 seeds and the carrier within 0.7 rad of zero lost 0.001 to 0.133 dB (0.046 dB on average), and 3 of the 60 runs missed the 0.1 dB target. For example `make -C dv/cpr/tb run VARIANT=l128 TEST=evm_128qam SEED=22 PLUSARGS="+PILOT_SPACING=256 +PHASE=-0.2240"` measured -0.133 dB, and the build without the tracker gives the same figures. Six seeds each with pilots every 16 and 64 symbols stayed within 0.039 dB, and 16, 32 and 64QAM passed at every spacing tried. The 16QAM test was run again at its present windows with seeds 1 to 6 at each spacing of 16, 64 and 256 symbols (the carrier again within 0.7 rad of zero) and measured +0.025 to +0.040 dB. The real-arithmetic receiver's BER follows the RTL's in these runs, so the loss is the algorithm's. The phase estimate wanders in bursts of several degrees when few pilots, which the tests place on a ring that the 128QAM table weights heavily, fall in its windows. The requirements allow pilots up to 256 symbols apart, and no test in `make test` runs that spacing for EVM |
+| The constant-phase test at an operating point's window misses once with a pilot every 256 symbols | `const_phase_*` in `make test` has a pilot every 16 symbols. Run with `+PILOT_SPACING=256` outside the case list, the default build's four tests passed at their case seeds and `const_phase_zero_lw_*` passed 32 of 32 runs (8 seeds each, the 16QAM test run again at its present windows with seeds 1 to 8), but `const_phase_*` passed 15 of 16 (4 seeds each). `make -C dv/cpr/tb run VARIANT=l128 TEST=const_phase_64qam SEED=8104 PLUSARGS='+PILOT_SPACING=256 +PHASE_OFFSET=0.2981'` misses by 83 LSB in 55 symbols at 0.2490 rad, with the window of 51 symbols, and the same seed and offset pass with pilots every 16 and 64. The specification holds a link without phase noise to its longest windows, at which no run missed, so this is a case outside the specified settings, and its cause has not been traced |
 | A build at `LANES = 4` makes stage 1 step a quarter turn often at zero linewidth | the longest stage-1 window at 4 lanes is 7 symbols. `make step-rate-cpr` counted 5,868 steps of stage 1 in 100 million symbols of 16QAM at 18.4 dB and zero linewidth with the A4 table, and none at the longest windows of 16, 64 and 128 lanes (300 million symbols each). Each step turns the decisions of its polarization until `VOTE` pilots have outvoted it, so we expect the zero-linewidth BER of that build to stay well above erfc theory. No test measures the BER of a narrow build, and the requirements ask for 128 lanes |
-| The build without the ML stage misses the 1-LSB invariant and the EVM target for 32 and 128QAM | `const_phase_zero_lw_noml_*`, at the specification's windows for a link without phase noise (`N1 = 255`), and `const_phase_noml_*`, at the operating points' windows (17, 61, 51 and 221), miss in `make test` and are listed in `dv/cpr/tests/known_failures.txt`. `make sweep-noml SWEEP_RUNS=48 SWEEP_VARIANTS=l128_noml` ran `const_phase_noml_*` at `LANES = 128` with 48 seeds for each window and pilot spacing, each run over the test's 78 angles turned by a further fraction of its step, and every output matched the model. Its runs with a pilot every 256 symbols, its long holds and its runs with pilots at level (1, 1) were run on their own, with the same variables and `SWEEP_SELECT='^([^ ]+ ){6}1 [0-9]'` for level (1, 1) and `SWEEP_SELECT='^l128_noml const_phase_noml_[^ ]+ [0-9]+ (256 2 0|64 1 22) 3 [0-9]'` for level (3, 3). With `N1 = 255` the worst error against the sample phase was 4, 6, 5 and 15 LSB for 16, 32, 64 and 128QAM with a pilot every 16 symbols, and 4, 7, 5 and 24 LSB with one every 64. With the operating points' windows it was 7, 7, 11 and 17 LSB with pilots every 16, and 1,697, 15, 1,968 and 26 LSB with pilots every 64, where the figures of 16 and 64QAM come from single runs and the median run gave 10 and 15 LSB. The schedule checks 130 symbols at each angle. With a pilot every 256 symbols and `N1 = 255` the schedule gave 4, 6, 5 and 39 LSB. Runs that hold 128QAM at one angle, anywhere on the circle, for 22 beats after it settles (`VOTE = 1`, pilots every 64, 2,562 symbols of each polarization checked with `N1 = 255` and 2,596 with `N1 = 221`) reached 18 LSB with `N1 = 255` and 20 LSB with `N1 = 221`. Those figures are for pilots at level (3, 3), as in every test. With pilots at level (1, 1) the 128QAM figures grow to 56 LSB with a pilot every 256 symbols, and in the long holds to 31 LSB with `N1 = 255` and 43 LSB with `N1 = 221`, while those of 16, 32 and 64QAM stay the same. The table of the cap gives almost all its weight to the rings whose points all lie on the diagonals, and the pilots lie on one of them, so stage 1 follows the rounding of those few points rather than that of the whole window. A window of 17 or 51 symbols with pilots 64 apart can hold no pilot and no point of a weighted ring, and its weighted sum is then zero. The arithmetic of stage 1 is not the limit. A bit-true Python model of stage 1 alone on the same kind of input stayed within 1.2 LSB (0.4 LSB rms) of the same estimator in real arithmetic, and missed the reference as often. With the same schedule and pilot spacings, the shorter longest windows of narrower builds raise their 64 and 128QAM errors. `make sweep-noml` with its default 16 seeds gave 6 and 7, 8 and 7, and 17 and 42 LSB for 32, 64 and 128QAM at `LANES = 64` (`N1 = 127`) with pilots every 16 and 64 symbols, and 8, 11 and 45 LSB at `LANES = 16` (`N1 = 31`, pilots every 16), while 16QAM stayed at 4 LSB at both widths. The operating points' windows of 16 and 64QAM are the same at 64 lanes, and there with pilots every 64 the same sweep gave 1,240 and 1,676 LSB. The schedule of the test cannot measure `LANES = 4`, where short runs of the reference model put every format hundreds to thousands of LSB off. In the 48-seed sweep `evm_noml_*` ran at each pilot spacing of 16, 64 and 256 symbols, with the carrier within 0.7 rad of zero. 32QAM lost 0.041 to 0.150 dB against the 0.1 dB target, missing it in 5, 22 and 32 of the 48 runs with pilots every 16, 64 and 256 symbols. 128QAM lost 0.587 to 1.485 dB and missed in every run, and 16 and 64QAM stayed within 0.024 and 0.078 dB. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
+| The build without the ML stage misses the 1-LSB invariant and the EVM target for 32 and 128QAM | `const_phase_zero_lw_noml_*`, at the specification's windows for a link without phase noise (`N1 = 255`), and `const_phase_noml_*`, at the operating points' windows (17, 61, 51 and 221), miss in `make test` and are listed in `dv/cpr/tests/known_failures.txt`. `make sweep-noml SWEEP_RUNS=48 SWEEP_VARIANTS=l128_noml` ran `const_phase_noml_*` at `LANES = 128` with 48 seeds for each window and pilot spacing, each run over the test's 78 angles turned by a further fraction of its step, and every output matched the model. Its runs with a pilot every 256 symbols, its long holds and its runs with pilots at level (1, 1) were run on their own, with the same variables and `SWEEP_SELECT='^([^ ]+ ){6}1 [0-9]'` for level (1, 1) and `SWEEP_SELECT='^l128_noml const_phase_noml_[^ ]+ [0-9]+ (256 2 0|64 1 22) 3 [0-9]'` for level (3, 3). With `N1 = 255` the worst error against the sample phase was 4, 6, 5 and 15 LSB for 16, 32, 64 and 128QAM with a pilot every 16 symbols, and 4, 7, 5 and 24 LSB with one every 64. With the operating points' windows it was 7, 7, 11 and 17 LSB with pilots every 16, and 1,697, 15, 1,968 and 26 LSB with pilots every 64, where the figures of 16 and 64QAM come from single runs and the median run gave 10 and 15 LSB. The schedule checks 130 symbols at each angle. With a pilot every 256 symbols and `N1 = 255` the schedule gave 4, 6, 5 and 39 LSB. Runs that hold 128QAM at one angle, anywhere on the circle, for 22 beats after it settles (`VOTE = 1`, pilots every 64, 2,562 symbols of each polarization checked with `N1 = 255` and 2,596 with `N1 = 221`) reached 18 LSB with `N1 = 255` and 20 LSB with `N1 = 221`. Those figures are for pilots at level (3, 3), as in every test except `zero_lw_ber_*`. With pilots at level (1, 1) the 128QAM figures grow to 56 LSB with a pilot every 256 symbols, and in the long holds to 31 LSB with `N1 = 255` and 43 LSB with `N1 = 221`, while those of 16, 32 and 64QAM stay the same. The table of the cap gives almost all its weight to the rings whose points all lie on the diagonals, and the pilots lie on one of them, so stage 1 follows the rounding of those few points rather than that of the whole window. A window of 17 or 51 symbols with pilots 64 apart can hold no pilot and no point of a weighted ring, and its weighted sum is then zero. The arithmetic of stage 1 is not the limit. A bit-true Python model of stage 1 alone on the same kind of input stayed within 1.2 LSB (0.4 LSB rms) of the same estimator in real arithmetic, and missed the reference as often. With the same schedule and pilot spacings, the shorter longest windows of narrower builds raise their 64 and 128QAM errors. `make sweep-noml` with its default 16 seeds gave 6 and 7, 8 and 7, and 17 and 42 LSB for 32, 64 and 128QAM at `LANES = 64` (`N1 = 127`) with pilots every 16 and 64 symbols, and 8, 11 and 45 LSB at `LANES = 16` (`N1 = 31`, pilots every 16), while 16QAM stayed at 4 LSB at both widths. The operating points' windows of 16 and 64QAM are the same at 64 lanes, and there with pilots every 64 the same sweep gave 1,240 and 1,676 LSB. The schedule of the test cannot measure `LANES = 4`, where short runs of the reference model put every format hundreds to thousands of LSB off. In the 48-seed sweep `evm_noml_*` ran at each pilot spacing of 16, 64 and 256 symbols, with the carrier within 0.7 rad of zero. 32QAM lost 0.041 to 0.150 dB against the 0.1 dB target, missing it in 5, 22 and 32 of the 48 runs with pilots every 16, 64 and 256 symbols. 128QAM lost 0.587 to 1.485 dB and missed in every run, and 16 and 64QAM stayed within 0.024 and 0.078 dB. The BER of that build at the operating points matches the real-arithmetic receiver without stage 2 (`ber_noml_*`), so the loss is that of the estimator without stage 2 |
 | Cover bin for `CNT_SAT` | never hit: a counter reaches saturation only after about 2**32 compared pilots, far beyond any simulation here; listed in `dv/cpr/tests/known_failures.txt` |
 | Four branches count as uncovered | two `if` arms of `lth_cordic_rotate.sv` that end in `return` run millions of times, but Verilator 5.052 does not count an arm that ends in `return`. The saturating arm of the statistics counters in `lth_regs_stats.sv` needs a counter at 2**32 - 1, as `CNT_SAT` does. The clamp in `select_copies` of `lth_window_sum.sv` is not taken at any size that the coverage run simulates |
 | Full-size timing is spoiled by unbuffered fan-out (`make synth`) | no tool run holds the block at 128 lanes flat. Each distinct module is mapped with its children as black boxes and timed with their extracted models, so a register that feeds the same input of 256 child models is driven by one small cell. Stage 1, stage 2, the slip corrector and the top miss timing this way (-4,939.9, -3,281.5, -6,215.8 and -2,604.6 ps), for example `weight_cfg_q[4143]` of stage 1 into `in_rshift[2]` of every lane term through one INVx1. A buffering step on each module netlist before timing, such as the flow's `repair_design`, is still missing, so the full-size slack of the units above the leaves is not a timing result yet. Constants and unused outputs are also not optimized across module boundaries, and a model keeps the slews and loads of its own run. The four flat runs at `LANES = 4` (`make synth-flat`) have finished and meet timing |
