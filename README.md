@@ -172,16 +172,16 @@ Unless a row says otherwise, the figures of both blocks below were measured
 by the target named in the row in one `.ci/run` pre-check of commit 7657fad
 on a clean clone with an empty HOME (3,314 s on 8 cores). This revision has
 the same design RTL, and its later commits change checkers, testbenches,
-scripts and documents. The `const_phase_zero_lw_*` figures and the test,
-known-failure and cover-bin counts are of the pre-check of commit 1583f11,
-whose other figures read match those of 7657fad (for example `ber_16qam`,
-`evm_128qam`, `slips_256` and every `const_phase_*` row). The 16QAM
-rows of the default, no-cross and no-tracker builds at the windows of a link
-without phase noise (`evm_16qam`, `erfc_16qam`, `const_phase_zero_lw_16qam`,
+scripts and documents. The `const_phase_zero_lw_*` figures of 32, 64 and
+128QAM and the cover-bin counts are of the pre-check of commit 1583f11, whose
+other figures read match those of 7657fad (for example `ber_16qam`,
+`evm_128qam`, `slips_256` and every `const_phase_*` row). The 16QAM rows of
+the default, no-cross and no-tracker builds at the windows of a link without
+phase noise (`evm_16qam`, `erfc_16qam`, `const_phase_zero_lw_16qam`,
 `zero_lw_ber_16qam` and `erfc_zero_lw_ber_16qam`, and the same tests of the
-two reduced builds) were measured on this revision's testbench with
-`make -f dv/cpr/tb/perf.mk perf BUILDS="default nocross notrk"
-TESTS='(evm|erfc|const_phase_zero_lw|zero_lw_ber|erfc_zero_lw_ber)_(nocross_|notrk_)?16qam'`.
+two reduced builds) and the test and known-failure counts are of the
+pre-check of commit 4029db2, whose figures of the other tests read match
+those above.
 
 ### Phase recovery
 
@@ -198,7 +198,7 @@ TESTS='(evm|erfc|const_phase_zero_lw|zero_lw_ber|erfc_zero_lw_ber)_(nocross_|not
 | Branch coverage of `rtl/cpr` and `rtl/common` (`make coverage`) | 424 of 428 (99.1%) |
 | Test plan cover bins (`make coverage`) | 62 of 63; `CNT_SAT` is a known miss |
 | Mutants (`make mutants`) | 29 of 30 killed, in 595 s on 2 jobs; m22 survives and is waived as equivalent, backed by an unbounded SymbiYosys proof that the two valid copies it swaps are equal in every reachable state (`doc/cpr/mutants.rst`) |
-| `.ci/run` on a clean clone with an empty HOME, 8 cores | the pre-check of commit 7657fad passed in 55 minutes (3,314 s) beside one layout: the test pool passed 471 tests with the 8 listed failures, every lint and elaboration run was clean, and both blocks' coverage, mutants and every proof passed. A later pre-check, of commit 2fd04b5 with the register checker, testbench, sweep and document changes, passed in 48 minutes (2,898 s) beside other simulations, with the same test, coverage and mutant counts. The pre-check of commit 1583f11, with the new constant-phase tests, cover bins and checker change, passed in 64 minutes (3,849 s) while sweeps ran beside it at first: the test pool passed 481 tests with the 12 listed failures, and both blocks' coverage, mutants and proofs passed. The last landing's CI took 36 minutes (2,143 s) |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores | the pre-check of commit 7657fad passed in 55 minutes (3,314 s) beside one layout: the test pool passed 471 tests with the 8 listed failures, every lint and elaboration run was clean, and both blocks' coverage, mutants and every proof passed. A later pre-check, of commit 2fd04b5 with the register checker, testbench, sweep and document changes, passed in 48 minutes (2,898 s) beside other simulations, with the same test, coverage and mutant counts. The pre-check of commit 1583f11, with the new constant-phase tests, cover bins and checker change, passed in 64 minutes (3,849 s) while sweeps ran beside it at first: the test pool passed 481 tests with the 12 listed failures, and both blocks' coverage, mutants and proofs passed. The pre-check of commit 4029db2, with the windows of a link without phase noise and the six `zero_lw_ber` cases, passed in 69 minutes (4,114 s) while two testbench builds ran beside its start: 487 tests passed with the same 12 listed failures, and the coverage, mutant and proof counts were unchanged. The last landing's CI took 67 minutes (4,021 s) |
 | Gate-level checks (`make gate`) on the 464,247-cell netlist of the default build at `LANES = 4` | both flop types used match the platform's models, `mods` seed 2 passes with 382 beats compared against the model, and `out_valid`, `out_frame_start`, `irq`, `pready` and `pslverr` carry no X or Z in the 745 cycles after reset from X. The netlist was synthesized from this revision's RTL (23 minutes), and the checks were run on it with this revision's testbench (`GATE_PREBUILT`). The gate flow maps each module on its own without the flow's adder map and flattens the result, so it has fewer cells than job `cpr_default_4` |
 
 Verilator instruments blocks of statements and the arms of `if` and `?:`, but
@@ -547,7 +547,7 @@ passes, or a listed bin that is hit, fails the run until its line is removed.
 | BC timing of XOR2, XNOR2 and half-adder cells | the fast-corner library has arcs for these cells that the slow library lacks (`STA-1111` warnings), so hold at BC through them may be optimistic |
 | Gate-level test on liberty functions | Verilator 5.052 lets a flop built from the platform's UDP models take the new value of the flop before it at the same clock edge, which Icarus does not, and it needs about 35 kB per cell instance of those models. The test therefore runs on a flat copy of the netlist in which every cell is an assignment or a flop written from its liberty function (`scripts/gate_sim_netlist.py`). Yosys proves each of the 40 gate functions used equal to the platform's Verilog model first. Each flop type used is simulated beside the platform's model in Icarus through every change of one input from every state the model reaches, and then replayed in Verilator against the model's trace (`scripts/gate_flop_check.sh`). That check uses 0 and 1 only, with no X or Z input, no simultaneous input changes, no timing checks and no start from X. The reset check in Icarus uses the unmodified models |
 | Lock indication at narrow `LANES` | the reset `LOCK_THR` fits `LANES = 128` only. The specification's section Link settings has software set `1875 * LANES / 8` (937 at 4 lanes, 3,750 at 16), which `trk_lock_thr` checks at 16 and 4 lanes against held offsets. Lock under phase noise at narrow `LANES` is not tested; scaled from the 128-lane figures (not measured), the 16QAM block average at `LANES = 4` has a standard deviation about as large as the scaled threshold, so `LOCK` will drop in many blocks there. `trk_lock80` still uses the reset value at `LANES = 16` |
-| CI takes longer than its half-hour aim | the last landing's CI took 36 minutes, the pre-check of commit 2fd04b5 took 48 minutes beside other simulations, and that of commit 1583f11, with 14 more performance tests, 64 minutes while sweeps ran beside its first half (see the results). Lint and elaboration now run inside the test pool, the transform unit test builds its twelve sets two at a time at `-O0`, and the pool keeps other lint and elaboration runs off the equalizer's 14 GB elaboration. The five `LANES = 128` Verilator builds and the equalizer's target runs take most of the CPU time. The pool runs four full-width builds at a time, not five, because the memory of five compiling at once was not measured |
+| CI takes longer than its half-hour aim | the last landing's CI took 67 minutes, the pre-check of commit 2fd04b5 took 48 minutes beside other simulations, that of commit 1583f11, with 14 more performance tests, 64 minutes while sweeps ran beside its first half, and that of commit 4029db2 69 minutes (see the results). Lint and elaboration now run inside the test pool, the transform unit test builds its twelve sets two at a time at `-O0`, and the pool keeps other lint and elaboration runs off the equalizer's 14 GB elaboration. The five `LANES = 128` Verilator builds and the equalizer's target runs take most of the CPU time. The pool runs four full-width builds at a time, not five, because the memory of five compiling at once was not measured |
 | Pull-in tests use W = 27340 | 100 MHz at 61.44 GBaud is 27307; the `LANES = 16` tests start 0.1% beyond the specified range, and the `LANES = 4` tests at 27,307 |
 | Windows one symbol longer than the operating points | the reference documents give N1 = 16, 60, 50 and 220, and a centered window must be odd, so the specification's Link settings and the tests use 17, 61, 51 and 221 |
 | Latency across gaps | with continuous input every beat leaves 54 cycles after it entered, but the last two beats before a gap in `in_valid` wait for the gap to end, because both windows are centered and need the symbols after them |
