@@ -299,6 +299,14 @@ Model::Model(int lanes, bool has_ml, bool has_cross, bool has_tracker)
   active_ = c;
 }
 
+std::vector<int> Config::words() const {
+  std::vector<int> w = {mod, joint, trk_en, preload_request, n1, n2, spacing,
+                        rshift, ki, kp, preload, lock_thr, vote};
+  w.insert(w.end(), weight, weight + kWeights);
+  w.insert(w.end(), pilot_seq, pilot_seq + kPilotSeq);
+  return w;
+}
+
 void Model::config(const int* cfg) {
   auto c = std::make_shared<Config>();
   c->mod = cfg[0] & 3;

@@ -88,6 +88,9 @@ struct Config {
   int vote = 2;
   int weight[kWeights] = {};
   int pilot_seq[kPilotSeq] = {};
+
+  // Register words in the order of the DPI configuration array
+  std::vector<int> words() const;
 };
 
 struct Symbol {

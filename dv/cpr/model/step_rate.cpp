@@ -141,23 +141,19 @@ struct Offset {
 
 void run(const Options& o, const int* weight, long long beats, std::mt19937_64& rng,
          Tally& tally) {
-  std::vector<int> words(kConfigWords, 0);
-  words[4] = o.n1;
+  Config s;
+  s.n1 = o.n1;
   // N2 keeps its reset value, which stage 1 never reads
-  words[5] = std::min({15, o.n1, 2 * o.lanes - 1});
-  words[6] = kSpacing;
-  words[7] = kRshift;
-  words[8] = 10;
-  words[11] = 30000;
-  words[12] = 2;
-  std::copy(weight, weight + kWeights, words.begin() + 13);
-  int* pilot_seq = words.data() + 13 + kWeights;
-  for (int i = 0; i < kPilotSeq; ++i) pilot_seq[i] = int(rng() & 3);
+  s.n2 = std::min({15, o.n1, 2 * o.lanes - 1});
+  s.spacing = kSpacing;
+  s.rshift = kRshift;
+  std::copy(weight, weight + kWeights, s.weight);
+  for (int& quad : s.pilot_seq) quad = int(rng() & 3);
   const double phase = std::uniform_real_distribution<double>(0.0, 2.0 * kPi)(rng);
 
   Model model(o.lanes, true, true, true);
-  model.config(words.data());
-  Source source(o.lanes, phase, pilot_seq, rng);
+  model.config(s.words().data());
+  Source source(o.lanes, phase, s.pilot_seq, rng);
   std::vector<int> sym, pilot;
   Output out;
   Offset offset[kPols];

@@ -51,33 +51,6 @@ class Case {
   int errors_ = 0;
 };
 
-// Register words in the order of the DPI configuration array
-struct Settings {
-  int mod = 0;
-  int joint = 0;
-  int trk_en = 0;
-  int preload_request = 0;
-  int n1 = 17;
-  int n2 = 15;
-  int spacing = 1024;
-  int rshift = 4;
-  int ki = 10;
-  int kp = 0;
-  int preload = 0;
-  int lock_thr = 30000;
-  int vote = 2;
-  int weight[kWeights] = {};
-  int pilot_seq[kPilotSeq] = {};
-
-  std::vector<int> words() const {
-    std::vector<int> w = {mod, joint, trk_en, preload_request, n1, n2, spacing,
-                          rshift, ki, kp, preload, lock_thr, vote};
-    w.insert(w.end(), weight, weight + kWeights);
-    w.insert(w.end(), pilot_seq, pilot_seq + kPilotSeq);
-    return w;
-  }
-};
-
 // QAM transmitter with QPSK pilots at fixed lanes
 struct Transmitter {
   int lanes = 16;
@@ -189,7 +162,7 @@ double wrap14(double d) {
 
 double to14(double radians) { return radians * 16384.0 / (2.0 * kPi); }
 
-void fill_weights(Settings& s, int mod, double snr_db) {
+void fill_weights(Config& s, int mod, double snr_db) {
   link_weights(mod, snr_db, s.spacing, s.rshift, true, true, s.weight);
 }
 
@@ -422,7 +395,7 @@ void test_windows() {
   Model model(lanes, true, true, true);
   std::mt19937_64 rng(3);
 
-  Settings s;
+  Config s;
   for (int& w : s.weight) w = static_cast<int>(rng() % 256) - 128;
   std::vector<int> n1_of_beat, n2_of_beat;
   const int n1_set[] = {17, 7, 13, 1};
@@ -503,7 +476,7 @@ void test_constant_phase(bool joint) {
   const int lanes = 16;
   for (double phase : {0.3, -0.7, 0.0, 0.6}) {
     Model model(lanes, true, true, true);
-    Settings s;
+    Config s;
     s.spacing = 960;
     s.joint = joint;
     fill_weights(s, 0, 20.0);
@@ -554,7 +527,7 @@ void test_no_ml() {
   const int lanes = 16;
   for (double phase : {0.25, -0.5}) {
     Model model(lanes, false, true, true);
-    Settings s;
+    Config s;
     s.spacing = 960;
     s.n1 = 31;
     fill_weights(s, 0, 20.0);
@@ -642,7 +615,7 @@ void test_no_ml_table() {
     double worst = 0.0;
     for (double phase : {0.3, -0.5, 0.05, 0.7}) {
       Model model(lanes, false, true, true);
-      Settings s;
+      Config s;
       s.spacing = spacing;
       s.rshift = rshift;
       s.n1 = 17;
@@ -687,7 +660,7 @@ void test_high_snr() {
   for (const Setup& st : setups) {
     const int lanes = st.lanes;
     Model model(lanes, true, true, true);
-    Settings s;
+    Config s;
     s.mod = st.mod;
     s.spacing = st.spacing;
     s.rshift = st.rshift;
@@ -740,7 +713,7 @@ void test_slip_hand() {
   Case t("slip corrector, hand-worked");
   const int lanes = 16;
   Model model(lanes, true, true, true);
-  Settings s;
+  Config s;
   s.spacing = 960;
   for (int i = 0; i < kPilotSeq; ++i) s.pilot_seq[i] = (i * 3 + 1) % 4;
   fill_weights(s, 0, 20.0);
@@ -797,7 +770,7 @@ void test_pilot_dense() {
   Case t("dense pilots");
   const int lanes = 16;
   Model model(lanes, true, true, true);
-  Settings s;
+  Config s;
   s.spacing = 960;
   for (int i = 0; i < kPilotSeq; ++i) s.pilot_seq[i] = (3 * i + 1) % 4;
   fill_weights(s, 0, 20.0);
@@ -832,7 +805,7 @@ void test_tracker() {
   Case t("tracker pull-in and lock");
   const int lanes = 16;
   Model model(lanes, true, true, true);
-  Settings s;
+  Config s;
   s.spacing = 960;
   s.trk_en = 1;
   s.ki = 7;
@@ -910,7 +883,7 @@ void test_preload() {
   Case t("preload");
   const int lanes = 8;
   Model model(lanes, true, true, true);
-  Settings s;
+  Config s;
   s.spacing = 960;
   fill_weights(s, 0, 20.0);
   model.config(s.words().data());
@@ -985,7 +958,7 @@ void test_lock_silent() {
   const int lanes = 4;
   for (int enable = 0; enable < 2; ++enable) {
     Model model(lanes, true, true, true);
-    Settings s;
+    Config s;
     s.trk_en = enable;
     s.ki = 5;
     s.lock_thr = 0;
@@ -1037,7 +1010,7 @@ void test_lock_blocks() {
   Case t("lock detector blocks, threshold, preload and TRK_EN");
   const int lanes = 16;
   Model model(lanes, true, true, true);
-  Settings s;
+  Config s;
   s.spacing = 960;
   s.trk_en = 1;
   s.ki = 24;
@@ -1152,7 +1125,7 @@ void test_slope_noise() {
 
   for (const Point& pt : points) {
     Model model(lanes, true, true, true);
-    Settings s;
+    Config s;
     s.mod = pt.mod;
     s.spacing = pt.spacing;
     s.rshift = 5;
@@ -1223,7 +1196,7 @@ void test_no_tracker() {
   Case t("no-tracker build");
   const int lanes = 8;
   Model model(lanes, true, true, false);
-  Settings s;
+  Config s;
   s.spacing = 960;
   s.trk_en = 1;
   s.preload_request = 1;
@@ -1256,7 +1229,7 @@ void test_var() {
   Case t("phase-error monitor");
   const int lanes = 8;
   Model model(lanes, true, true, true);
-  Settings s;
+  Config s;
   s.spacing = 960;
   fill_weights(s, 0, 20.0);
   model.config(s.words().data());
